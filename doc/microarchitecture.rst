@@ -1,0 +1,152 @@
+=================================
+Dampier-EOC Microarchitecture
+=================================
+
+1. Overview
+===========
+
+Each sector has its own capture chain of edge extractor, deskew, word
+assembler and latency buffer. The time base, crossing table, event builder
+and register file are shared. Everything runs on ``i_clk`` and resets
+synchronously on ``i_rst_n``. Types and widths come from ``dmp_pkg``. The
+port-level behaviour is specified in the interface datasheet
+(doc/interface.rst). This document fixes what passes between the units.
+
+.. code-block:: text
+
+   samples -> extractor -> deskew -> assembler -> latency buffer --+
+                  ^                                                |
+   time base -----+------------------------------------------------+-> builder -> o_data
+      ^   |                                                            ^
+      |   +--> crossing table -----------------------------------------+
+   regfile (APB) : configuration, offsets, MODE, BC_RST, counters
+
+2. Time base
+============
+
+``dmp_timebase`` holds the raw time of the current cycle (``now_t``): the
+crossing identity ``xing_t`` (16-bit sequence, slot and slot-wrap bit), the
+12-bit BCID and the cycle in crossing. The first cycle after reset is cycle 0
+of crossing 0 with BCID 0. ``o_xing_first`` is high in cycle 0 of every
+crossing. ``o_marker_valid`` is the same pulse except in the first cycle after
+reset, because crossing 0 has no predecessor to close.
+
+The slot counts 0 to 191 in the small build. In the large build it is kept as
+``{word, sub}`` with ``sub`` counting 0 to 4, so that five index entries share
+one RAM word and no unit divides by five. ``xing_next`` in the package steps
+sequence, slot and wrap together, and ``xing_tag`` gives the 6-bit check tag.
+
+A MODE write arriving in crossing *c* sets ``c0 = c + 1``. The broadcast
+``mode_bcast_t`` carries the old mode (``cur``), the new one (``nxt``),
+``c0`` and ``pending``. ``mode_of(mode, seq)`` gives the mode of any crossing.
+The change stays pending until the builder's walk pointer equals ``c0``, that
+is until the builder has dealt with crossing ``c0 - 1``. A second MODE write
+while pending is refused by the register file.
+
+3. Edge extractor
+=================
+
+Samples and ``now`` of the same cycle enter together. All events of raw cycle
+*t* leave together, a fixed number of cycles later, in raw order. Per line
+the output is ``edge_t`` (valid, multi, bin). The reference line's event
+carries ``stamp_t``: crossing, BCID and fine time (cycle x 16 + bin) of the
+bin in which the edge was sampled. When raw cycle *t* had
+``i_marker_valid``, ``o_marker`` leaves with the events of that cycle, with
+bin 0 and the crossing that starts.
+
+``o_stuck`` is the live stuck status per line and ``o_stuck_inc`` the number
+of lines that became stuck in the cycle.
+
+4. Deskew
+=========
+
+An event entering at cycle *t* with bin *b* on a line with offset *o* leaves
+at cycle *t + L + ((b + o) >> 4)* with bin *(b + o) & 15*, where *L* is a
+fixed pipeline delay. The reference stamp rides with the line 0 event and the
+marker uses the line 0 offset. Two events of one line that would leave in
+the same cycle are folded into the earlier one, with multi set.
+
+The offsets of the sector are taken from the register file when ``i_apply``
+is high (cycle 0 of every crossing). If any loaded offset differs from the
+one in use, ``o_guard`` is high for the 8 output cycles that follow, and the
+assembler marks every word whose reference event leaves deskew under it as
+merged.
+
+5. Word assembler
+=================
+
+A reference event at deskewed time *T* (output cycle x 16 + bin) opens a
+window of ``asm_window`` bins either side. A data line contributes a 1 when it
+has an event at *T'* with ``|T' - T| <= asm_window``, which needs the previous,
+current and next cycles. Parity, merged flags and the counts follow the
+interface datasheet.
+
+Words and markers go through one fixed-delay hold long enough for the largest
+``merge_dist`` (63 bins), so they leave in deskewed time order, the marker
+first on a tie. Per cycle the assembler emits at most one record
+(``o_rec_valid``, ``entry_t``) and at most one close (``o_close_valid``,
+``o_close_xing``). A close carries the crossing that starts and closes the
+one before it. ``o_close_first`` says that the close precedes the record of
+the same cycle. Fine time, BCID, check tag and crossing come from the stamp,
+never from the time of assembly.
+
+6. Latency buffer
+=================
+
+Write side
+----------
+Records enter a two-entry write queue and are written at the write pointer of
+a ``RING_DEPTH`` x 38 ring in a single-port RAM. Writes win the port. A record
+that finds the ring full is dropped, steps ``o_overflow_inc`` and sets the
+overflow bit of the crossing being written. A record whose crossing is in off
+mode (``mode_of``) is discarded silently, which frees it as it is written.
+At a close the write pointer becomes the start of the next crossing and the
+index entry of the closed crossing is written. ``o_wm`` is the sequence of the
+last closed crossing (0xFFFF after reset).
+
+Index
+-----
+The large build packs five 12-bit entries per word of a 128 x 64 RAM, filled
+in slot order through a holding register that also answers reads of entries
+not yet written. The small build keeps 192 entries in flops. The same packing
+serves the crossing table (``dmp_slot_store``), which the time base writes
+with the BCID at cycle 0 of every crossing.
+
+Read side
+---------
+Requests (``read_req_t``: crossing and keep bit) are accepted in order on
+``i_rq_valid``/``o_rq_ready``. Each accepted request yields exactly one
+descriptor (``read_desc_t``: crossing, count, overflow bit, evicted) in
+request order, followed in the readout FIFO (16 entries) by exactly ``count``
+records of that crossing in ring order. A descriptor may leave before its
+records. A crossing already evicted answers with count 0 and evicted set.
+With keep low (stream mode) records are freed as they enter the readout
+FIFO. ``o_live`` is the oldest crossing not yet freed or evicted.
+
+Eviction
+--------
+Crossing *c* is evicted when the watermark reaches *c + INDEX_DEPTH - 8*. In
+stream mode its records not yet copied are dropped, added to
+``o_overflow_inc`` and reported by an ``o_evict_drop`` pulse. An eviction
+never interrupts a copy in progress.
+
+7. Event builder
+================
+
+The builder walks crossings in sequence order from crossing 0. Crossing *c*
+is taken when it is closed in every sector. In stream mode it requests *c*
+from every sector with keep low, reads the BCID of *c* from the crossing
+table, and sends a header when any sector reports a record or the overflow
+bit, then the records of sector 0, 1, 2 and 3 in that order. In off mode the
+walk advances without requests. ``o_walk_seq`` is the next crossing to deal
+with. A DROP flag is latched on ``i_evict_drop`` and sent on the next header.
+Idle words fill every cycle with nothing to send. The small build sends each
+word as two 16-bit beats, high half first, with ``o_first`` on the first.
+
+8. Register file
+================
+
+APB3 slave with a registered response, so every access has at least one wait
+state. It holds the configuration (``cfg_t``), CAL_OFS, the counters and the
+status registers, and turns BC_RST and MODE writes into one-cycle strobes in
+the cycle of ``o_pready``.

@@ -1,0 +1,277 @@
+// =============================================================================
+// dmp_eoc.sv : Dampier-EOC readout periphery top level
+// =============================================================================
+
+module dmp_eoc
+  import dmp_pkg::*;
+#(
+  parameter build_e BUILD = BUILD_LARGE,
+  localparam int NUM_SECTORS = build_sectors(BUILD),
+  localparam int OUT_W = build_out_width(BUILD)
+) (
+  input  logic                                             i_clk,
+  input  logic                                             i_rst_n,
+
+  // samplers
+  input  logic [NUM_SECTORS-1:0][NUM_LINES-1:0][SAMP_W-1:0] i_samp_p,
+  input  logic [NUM_SECTORS-1:0][NUM_LINES-1:0][SAMP_W-1:0] i_samp_n,
+
+  // bunch-crossing reset and triggers
+  input  logic                                             i_bc_rst,
+  input  logic                                             i_trig,
+  input  logic [TRIG_ID_W-1:0]                             i_trig_id,
+
+  // serializer
+  output logic [OUT_W-1:0]                                 o_data,
+  output logic                                             o_ctrl,
+  output logic                                             o_first,
+  output logic                                             o_valid,
+  input  logic                                             i_ready,
+
+  // injection
+  output logic                                             o_inj,
+
+  // APB
+  input  logic                                             i_psel,
+  input  logic                                             i_penable,
+  input  logic                                             i_pwrite,
+  input  logic [APB_ADDR_W-1:0]                            i_paddr,
+  input  logic [APB_DATA_W-1:0]                            i_pwdata,
+  output logic [APB_DATA_W-1:0]                            o_prdata,
+  output logic                                             o_pready,
+  output logic                                             o_pslverr
+);
+
+  // ---------------------------------------------------------------------------
+  // Shared nets
+  // ---------------------------------------------------------------------------
+  cfg_t                                  cfg;
+  offsets_t [NUM_SECTORS-1:0]            offsets;
+  logic                                  bc_rst_reg;
+  logic                                  mode_wr_valid;
+  mode_e                                 mode_wr;
+  mode_bcast_t                           mode;
+  now_t                                  now;
+  logic                                  xing_first;
+  logic                                  marker_valid;
+  seq_t                                  walk_seq;
+
+  logic [NUM_SECTORS-1:0][NUM_LINES-1:0] stuck;
+  err_inc_t [NUM_SECTORS-1:0]            err_inc;
+
+  logic                                  xtab_rd_valid;
+  slot_t                                 xtab_rd_slot;
+  logic                                  xtab_rd_ready;
+  logic                                  xtab_rd_data_valid;
+  logic [BCID_W-1:0]                     xtab_rd_data;
+
+  seq_t [NUM_SECTORS-1:0]                wm;
+  seq_t [NUM_SECTORS-1:0]                live;
+  logic [NUM_SECTORS-1:0]                rq_valid;
+  read_req_t                             rq;
+  logic [NUM_SECTORS-1:0]                rq_ready;
+  logic [NUM_SECTORS-1:0]                desc_valid;
+  read_desc_t [NUM_SECTORS-1:0]          desc;
+  logic [NUM_SECTORS-1:0]                desc_pop;
+  logic [NUM_SECTORS-1:0]                rd_valid;
+  entry_t [NUM_SECTORS-1:0]              rd;
+  logic [NUM_SECTORS-1:0]                rd_pop;
+  logic [NUM_SECTORS-1:0]                evict_drop;
+
+  // ---------------------------------------------------------------------------
+  // Time base and mode sequencing
+  // ---------------------------------------------------------------------------
+  dmp_timebase #(
+    .BUILD(BUILD)
+  ) u_timebase (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_bc_rst       (i_bc_rst),
+    .i_bc_rst_reg   (bc_rst_reg),
+    .i_mode_wr_valid(mode_wr_valid),
+    .i_mode_wr      (mode_wr),
+    .i_walk_seq     (walk_seq),
+    .o_now          (now),
+    .o_xing_first   (xing_first),
+    .o_marker_valid (marker_valid),
+    .o_mode         (mode)
+  );
+
+  // crossing table, BCID of every live crossing
+  dmp_slot_store #(
+    .BUILD (BUILD),
+    .DATA_W(BCID_W)
+  ) u_xing_table (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_wr_valid   (xing_first),
+    .i_wr_slot    (now.xing.slot),
+    .i_wr_data    (now.bcid),
+    .i_rd_valid   (xtab_rd_valid),
+    .i_rd_slot    (xtab_rd_slot),
+    .o_rd_ready   (xtab_rd_ready),
+    .o_rd_valid   (xtab_rd_data_valid),
+    .o_rd_data    (xtab_rd_data)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Capture chain, one per sector
+  // ---------------------------------------------------------------------------
+  for (genvar s = 0; s < NUM_SECTORS; s++) begin : g_sector
+    edges_t    ext_edges;
+    stamp_t    ext_stamp;
+    marker_t   ext_marker;
+    edges_t    dsk_edges;
+    stamp_t    dsk_stamp;
+    marker_t   dsk_marker;
+    logic      dsk_guard;
+    logic      rec_valid;
+    entry_t    rec;
+    logic      close_valid;
+    logic      close_first;
+    xing_t     close_xing;
+
+    dmp_edge_extractor u_extractor (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_samp_p      (i_samp_p[s]),
+      .i_samp_n      (i_samp_n[s]),
+      .i_now         (now),
+      .i_marker_valid(marker_valid),
+      .i_cfg         (cfg),
+      .o_edges       (ext_edges),
+      .o_stamp       (ext_stamp),
+      .o_marker      (ext_marker),
+      .o_stuck       (stuck[s]),
+      .o_stuck_inc   (err_inc[s].stuck)
+    );
+
+    dmp_deskew u_deskew (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_apply    (xing_first),
+      .i_offsets  (offsets[s]),
+      .i_edges    (ext_edges),
+      .i_stamp    (ext_stamp),
+      .i_marker   (ext_marker),
+      .o_edges    (dsk_edges),
+      .o_stamp    (dsk_stamp),
+      .o_marker   (dsk_marker),
+      .o_guard    (dsk_guard)
+    );
+
+    dmp_word_assembler u_assembler (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_cfg        (cfg),
+      .i_edges      (dsk_edges),
+      .i_stamp      (dsk_stamp),
+      .i_marker     (dsk_marker),
+      .i_guard      (dsk_guard),
+      .i_stuck_any  (|stuck[s]),
+      .o_rec_valid  (rec_valid),
+      .o_rec        (rec),
+      .o_close_valid(close_valid),
+      .o_close_first(close_first),
+      .o_close_xing (close_xing),
+      .o_parity_inc (err_inc[s].parity),
+      .o_merged_inc (err_inc[s].merged),
+      .o_lost_inc   (err_inc[s].lost)
+    );
+
+    dmp_latency_buffer #(
+      .BUILD(BUILD)
+    ) u_buffer (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_mode        (mode),
+      .i_cfg         (cfg),
+      .i_rec_valid   (rec_valid),
+      .i_rec         (rec),
+      .i_close_valid (close_valid),
+      .i_close_first (close_first),
+      .i_close_xing  (close_xing),
+      .o_wm          (wm[s]),
+      .o_live        (live[s]),
+      .i_rq_valid    (rq_valid[s]),
+      .i_rq          (rq),
+      .o_rq_ready    (rq_ready[s]),
+      .o_desc_valid  (desc_valid[s]),
+      .o_desc        (desc[s]),
+      .i_desc_pop    (desc_pop[s]),
+      .o_rd_valid    (rd_valid[s]),
+      .o_rd          (rd[s]),
+      .i_rd_pop      (rd_pop[s]),
+      .o_overflow_inc(err_inc[s].overflow),
+      .o_evict_drop  (evict_drop[s])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Event builder and output
+  // ---------------------------------------------------------------------------
+  dmp_event_builder #(
+    .BUILD(BUILD)
+  ) u_builder (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_mode         (mode),
+    .i_wm           (wm),
+    .i_live         (live),
+    .o_rq_valid     (rq_valid),
+    .o_rq           (rq),
+    .i_rq_ready     (rq_ready),
+    .i_desc_valid   (desc_valid),
+    .i_desc         (desc),
+    .o_desc_pop     (desc_pop),
+    .i_rd_valid     (rd_valid),
+    .i_rd           (rd),
+    .o_rd_pop       (rd_pop),
+    .i_evict_drop   (evict_drop),
+    .o_xtab_rd_valid(xtab_rd_valid),
+    .o_xtab_rd_slot (xtab_rd_slot),
+    .i_xtab_rd_ready(xtab_rd_ready),
+    .i_xtab_valid   (xtab_rd_data_valid),
+    .i_xtab_data    (xtab_rd_data),
+    .o_walk_seq     (walk_seq),
+    .o_data         (o_data),
+    .o_ctrl         (o_ctrl),
+    .o_first        (o_first),
+    .o_valid        (o_valid),
+    .i_ready        (i_ready)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Register file
+  // ---------------------------------------------------------------------------
+  dmp_regfile #(
+    .BUILD(BUILD)
+  ) u_regfile (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_psel         (i_psel),
+    .i_penable      (i_penable),
+    .i_pwrite       (i_pwrite),
+    .i_paddr        (i_paddr),
+    .i_pwdata       (i_pwdata),
+    .o_prdata       (o_prdata),
+    .o_pready       (o_pready),
+    .o_pslverr      (o_pslverr),
+    .o_cfg          (cfg),
+    .o_offsets      (offsets),
+    .o_bc_rst       (bc_rst_reg),
+    .o_mode_wr_valid(mode_wr_valid),
+    .o_mode_wr      (mode_wr),
+    .i_mode         (mode),
+    .i_err_inc      (err_inc),
+    .i_late_inc     ('0),
+    .i_stuck        (stuck)
+  );
+
+  // injection engine absent, output held low
+  assign o_inj = 1'b0;
+
+  logic unused_trig;
+  assign unused_trig = ^{i_trig, i_trig_id};
+
+endmodule

@@ -1,0 +1,288 @@
+// =============================================================================
+// dmp_pkg.sv : shared types, widths and record formats
+// =============================================================================
+
+package dmp_pkg;
+
+  // ---------------------------------------------------------------------------
+  // Builds
+  // ---------------------------------------------------------------------------
+  typedef enum logic {
+    BUILD_LARGE = 1'b0,
+    BUILD_SMALL = 1'b1
+  } build_e;
+
+  localparam int MAX_SECTORS = 4;
+
+  function automatic int build_sectors(build_e build);
+    return (build == BUILD_SMALL) ? 1 : 4;
+  endfunction
+
+  function automatic int build_ring_depth(build_e build);
+    return (build == BUILD_SMALL) ? 512 : 2048;
+  endfunction
+
+  function automatic int build_index_depth(build_e build);
+    return (build == BUILD_SMALL) ? 192 : 640;
+  endfunction
+
+  function automatic int build_max_latency(build_e build);
+    return (build == BUILD_SMALL) ? 128 : 512;
+  endfunction
+
+  function automatic int build_out_width(build_e build);
+    return (build == BUILD_SMALL) ? 16 : 32;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Time base
+  // ---------------------------------------------------------------------------
+  localparam int BINS_PER_CYCLE = 16;
+  localparam int CYCLES_PER_XING = 12;
+  localparam int BINS_PER_XING = BINS_PER_CYCLE * CYCLES_PER_XING;
+
+  localparam int BIN_W = 4;
+  localparam int CYCLE_W = 4;
+  localparam int FINE_W = 8;
+  localparam int BCID_W = 12;
+  localparam int SEQ_W = 16;
+  localparam int SLOT_W = 10;
+  localparam int TAG_W = 6;
+
+  // Slot encoding. The large build packs five index entries per RAM word, so
+  // its slot is kept as {word, sub} with sub counting 0 to 4. This avoids a
+  // divide by five on every lookup. The small build counts 0 to 191.
+  localparam int SLOT_SUB_W = 3;
+  localparam int SLOTS_PER_WORD = 5;
+
+  typedef logic [SEQ_W-1:0] seq_t;
+  typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [BCID_W-1:0] bcid_t;
+
+  // crossing identity
+  typedef struct packed {
+    seq_t  seq;
+    slot_t slot;
+    logic  wrap;
+  } xing_t;
+
+  // raw time of the current cycle
+  typedef struct packed {
+    xing_t                xing;
+    bcid_t                bcid;
+    logic [CYCLE_W-1:0]   cycle;
+  } now_t;
+
+  function automatic slot_t slot_first();
+    return '0;
+  endfunction
+
+  function automatic logic slot_is_last(build_e build, slot_t slot);
+    if (build == BUILD_SMALL) return slot == slot_t'(191);
+    return slot == slot_t'({7'd127, 3'd4});
+  endfunction
+
+  function automatic slot_t slot_next(build_e build, slot_t slot);
+    if (slot_is_last(build, slot)) return '0;
+    if (build == BUILD_SMALL) return slot + slot_t'(1);
+    if (slot[SLOT_SUB_W-1:0] == 3'd4) return {slot[SLOT_W-1:SLOT_SUB_W] + 7'd1, 3'd0};
+    return slot + slot_t'(1);
+  endfunction
+
+  function automatic xing_t xing_next(build_e build, xing_t xing);
+    xing_t result;
+    result.seq  = xing.seq + seq_t'(1);
+    result.slot = slot_next(build, xing.slot);
+    result.wrap = xing.wrap ^ slot_is_last(build, xing.slot);
+    return result;
+  endfunction
+
+  function automatic logic [TAG_W-1:0] xing_tag(xing_t xing);
+    return {xing.wrap, xing.slot[TAG_W-2:0]};
+  endfunction
+
+  // a at or after b, on the 16-bit crossing sequence
+  function automatic logic seq_ge(seq_t a, seq_t b);
+    seq_t diff;
+    diff = a - b;
+    return ~diff[SEQ_W-1];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Line map
+  // ---------------------------------------------------------------------------
+  localparam int NUM_LINES = 24;
+  localparam int NUM_DATA_LINES = 23;
+  localparam int SAMP_W = 8;
+
+  localparam int LINE_REF = 0;
+  localparam int LINE_ADDR = 1;
+  localparam int LINE_PAT = 13;
+  localparam int LINE_PAR_A = 21;
+  localparam int LINE_PAR_B = 22;
+  localparam int LINE_FLAG = 23;
+
+  localparam int GROUP_W = 12;
+  localparam int PATTERN_W = 8;
+  localparam int OFFSET_W = 6;
+
+  typedef logic [NUM_LINES-1:0][SAMP_W-1:0] samp_t;
+  typedef logic [NUM_LINES-1:0][OFFSET_W-1:0] offsets_t;
+
+  // ---------------------------------------------------------------------------
+  // Edge events
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic             valid;
+    logic             multi;
+    logic [BIN_W-1:0] bin;
+  } edge_t;
+
+  typedef edge_t [NUM_LINES-1:0] edges_t;
+
+  // raw timestamp of a reference edge
+  typedef struct packed {
+    xing_t             xing;
+    bcid_t             bcid;
+    logic [FINE_W-1:0] fine;
+  } stamp_t;
+
+  // crossing-start marker, placed at bin 0 of cycle 0 of the crossing
+  typedef struct packed {
+    logic             valid;
+    logic [BIN_W-1:0] bin;
+    xing_t            xing;
+  } marker_t;
+
+  // ---------------------------------------------------------------------------
+  // Buffer entry, 38 bits
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [GROUP_W-1:0]   group;
+    logic [PATTERN_W-1:0] pattern;
+    logic                 flag;
+    logic [FINE_W-1:0]    fine;
+    logic                 parity_err;
+    logic                 merged;
+    logic                 stuck;
+    logic [TAG_W-1:0]     tag;
+  } entry_t;
+
+  localparam int ENTRY_W = $bits(entry_t);
+
+  // ---------------------------------------------------------------------------
+  // Output words
+  // ---------------------------------------------------------------------------
+  localparam int WORD_W = 32;
+  localparam int TRIG_ID_W = 8;
+  localparam int WIN_IDX_W = 2;
+  localparam int SECTOR_W = 2;
+
+  typedef enum logic [1:0] {
+    HDR_IDLE    = 2'd0,
+    HDR_XING    = 2'd1,
+    HDR_TRIGGER = 2'd2,
+    HDR_TIMEOUT = 2'd3
+  } hdr_type_e;
+
+  typedef struct packed {
+    logic [4:0] reserved;
+    logic       drop;
+    logic       trig_lost;
+    logic       overflow;
+  } hdr_flags_t;
+
+  typedef struct packed {
+    hdr_type_e              kind;
+    bcid_t                  bcid;
+    logic [TRIG_ID_W-1:0]   trig_id;
+    logic [WIN_IDX_W-1:0]   win_idx;
+    hdr_flags_t             flags;
+  } header_t;
+
+  typedef struct packed {
+    logic [SECTOR_W-1:0]  sector;
+    logic [GROUP_W-1:0]   group;
+    logic [PATTERN_W-1:0] pattern;
+    logic                 flag;
+    logic [FINE_W-1:0]    fine;
+    logic                 error;
+  } record_t;
+
+  // ---------------------------------------------------------------------------
+  // Mode
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    MODE_OFF       = 2'd0,
+    MODE_STREAM    = 2'd1,
+    MODE_TRIGGERED = 2'd2
+  } mode_e;
+
+  // A MODE write takes effect from crossing c0 on. Older crossings keep cur.
+  typedef struct packed {
+    mode_e cur;
+    mode_e nxt;
+    seq_t  c0;
+    logic  pending;
+  } mode_bcast_t;
+
+  function automatic mode_e mode_of(mode_bcast_t mode, seq_t seq);
+    if (mode.pending && seq_ge(seq, mode.c0)) return mode.nxt;
+    return mode.cur;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Buffer read side
+  // ---------------------------------------------------------------------------
+  localparam int COUNT_W = 4;
+  localparam int READOUT_DEPTH = 16;
+
+  typedef struct packed {
+    xing_t xing;
+    logic  keep;
+  } read_req_t;
+
+  typedef struct packed {
+    xing_t              xing;
+    logic [COUNT_W-1:0] count;
+    logic               overflow;
+    logic               evicted;
+  } read_desc_t;
+
+  // ---------------------------------------------------------------------------
+  // Configuration and counters
+  // ---------------------------------------------------------------------------
+  localparam int STUCK_LIMIT_W = 16;
+  localparam int LATENCY_W = 10;
+  localparam int WINDOW_W = 3;
+  localparam int ASM_WINDOW_W = 4;
+  localparam int MERGE_DIST_W = 6;
+  localparam int MIN_WIDTH_W = 4;
+  localparam int INC_W = 5;
+  localparam int COUNTER_W = 32;
+
+  typedef struct packed {
+    logic [MIN_WIDTH_W-1:0]   min_width;
+    logic [STUCK_LIMIT_W-1:0] stuck_limit;
+    logic [ASM_WINDOW_W-1:0]  asm_window;
+    logic [MERGE_DIST_W-1:0]  merge_dist;
+    logic [LATENCY_W-1:0]     latency;
+    logic [WINDOW_W-1:0]      window;
+  } cfg_t;
+
+  // counter steps of one sector in one cycle
+  typedef struct packed {
+    logic [INC_W-1:0] merged;
+    logic [INC_W-1:0] parity;
+    logic [INC_W-1:0] overflow;
+    logic [INC_W-1:0] stuck;
+    logic [INC_W-1:0] lost;
+  } err_inc_t;
+
+  // ---------------------------------------------------------------------------
+  // APB
+  // ---------------------------------------------------------------------------
+  localparam int APB_ADDR_W = 20;
+  localparam int APB_DATA_W = 32;
+
+endpackage
