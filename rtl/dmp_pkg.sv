@@ -265,6 +265,7 @@ package dmp_pkg;
     logic [MIN_WIDTH_W-1:0]   min_width;
     logic [STUCK_LIMIT_W-1:0] stuck_limit;
     logic [ASM_WINDOW_W-1:0]  asm_window;
+    logic [ASM_WINDOW_W-1:0]  spread;
     logic [MERGE_DIST_W-1:0]  merge_dist;
     logic [LATENCY_W-1:0]     latency;
     logic [WINDOW_W-1:0]      window;
