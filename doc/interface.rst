@@ -192,6 +192,7 @@ The error bits of a record are set as follows.
    ========== ================================================================
    parity     parity A or parity B is bad
    merged     the reference or a collected edge carries the multi flag
+   merged     a data line has two edges inside the window
    merged     another reference edge lies closer than MERGE_DIST bins
    merged     a data edge lies at ``ASM_WINDOW < |D - R| <= MERGE_DIST``
    merged     a collected edge lies at ``|D - R| > SPREAD``

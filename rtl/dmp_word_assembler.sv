@@ -139,17 +139,20 @@ module dmp_word_assembler
   window_t window_nxt;
   window_t window_r;
   logic    ref_pair;
+  logic    line_twice;
 
   always_comb begin
     window_ref = ref_hist_r[CENTER];
 
     // collect one bit per data line
     window_nxt.bits = '0;
+    line_twice      = 1'b0;
     for (int l = 1; l < NUM_LINES; l++) begin
       for (int p = -1; p <= 1; p++) begin
         if (line_hist_r[CENTER-p][l].valid && (bin_distance(
                 p, window_ref.bin, line_hist_r[CENTER-p][l].bin
             ) <= DIST_W'(i_cfg.asm_window))) begin
+          line_twice |= window_nxt.bits[l-1];
           window_nxt.bits[l-1] = 1'b1;
         end
       end
@@ -167,7 +170,7 @@ module dmp_word_assembler
 
     window_nxt.valid  = window_ref.valid;
     window_nxt.bin    = window_ref.bin;
-    window_nxt.merged = window_ref.multi || ref_pair || guard_hist_r[CENTER];
+    window_nxt.merged = window_ref.multi || ref_pair || line_twice || guard_hist_r[CENTER];
     window_nxt.stuck  = stuck_hist_r[CENTER];
   end
 

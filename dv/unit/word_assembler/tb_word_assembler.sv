@@ -151,6 +151,7 @@ module tb_word_assembler;
           if (!st.edges[cc][l].valid) continue;
           distance = abs_int(time_of(cc, st.edges[cc][l].bin) - t_ref);
           if (distance <= int'(cfg.asm_window)) begin
+            if (bits[l-1]) merged = 1'b1;
             bits[l-1] = 1'b1;
             if (st.edges[cc][l].multi) merged = 1'b1;
             if (distance > int'(cfg.spread)) merged = 1'b1;
