@@ -1,0 +1,9 @@
+rtl/dmp_pkg.sv
+rtl/dmp_fifo.sv
+rtl/dmp_ram_sp.sv
+rtl/dmp_slot_store.sv
+rtl/dmp_latency_buffer.sv
+rtl/macros/fakeram7_2048x39.sv
+rtl/macros/fakeram7_128x64.sv
+rtl/macros/fakeram_512x8.sv
+dv/unit/latency_buffer/tb_latency_buffer.sv
