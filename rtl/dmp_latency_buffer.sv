@@ -327,6 +327,24 @@ module dmp_latency_buffer
   logic     [                     1:0] desc_inflight;
   logic     [                     1:0] job_inflight;
 
+  // Newest crossing requested in stream order. A crossing at or before it
+  // was streamed, even once its mode change has committed, so its eviction
+  // is still counted.
+  logic stream_rq_valid_r;
+  seq_t stream_rq_seq_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stream_rq_valid_r <= 1'b0;
+      stream_rq_seq_r   <= '0;
+    end else if (i_rq_valid && o_rq_ready && !i_rq.keep) begin
+      stream_rq_valid_r <= 1'b1;
+      stream_rq_seq_r   <= i_rq.xing.seq;
+    end else if (!seq_ge(stream_rq_seq_r, live_r.seq)) begin
+      stream_rq_valid_r <= 1'b0;
+    end
+  end
+
   assign evict_due = seq_ge(wm_r, evict_at_r);
   assign head_old = !seq_ge(rq_head.xing.seq, live_r.seq);
 
@@ -419,7 +437,8 @@ module dmp_latency_buffer
     s0_op.xing   = sel_xing;
     s0_op.keep   = sel_keep;
     s0_op.chain  = sel_chain;
-    s0_op.stream = (mode_of(i_mode, sel_xing.seq) == MODE_STREAM);
+    s0_op.stream = (mode_of(i_mode, sel_xing.seq) == MODE_STREAM) ||
+                   (stream_rq_valid_r && seq_ge(stream_rq_seq_r, sel_xing.seq));
   end
 
   always_ff @(posedge i_clk) begin
