@@ -166,7 +166,9 @@ Every line, the reference included, has an offset *o* of 0 to 63 bins
 (CAL_OFS). An edge at bin *g* takes the deskewed time *g + o*. Two edges of
 one line whose deskewed times fall in the same 16-bin cycle are folded into
 the earlier, which carries the multi flag. A CAL_OFS value takes effect at
-the start of the next crossing. When any offset of a sector changes, words of
+the start of the next crossing, or, after crossings shortened below four
+cycles by bunch-crossing resets, at the first crossing start that follows a
+crossing of at least four cycles. When any offset of a sector changes, words of
 that sector whose reference edge leaves deskew within the following 8 cycles
 are marked merged, because edges in flight may leave out of order. A
 reference model should accept either merged value for words within 16 cycles

@@ -54,6 +54,7 @@ module dmp_eoc
   now_t                                  now;
   logic                                  xing_first;
   logic                                  marker_valid;
+  logic                                  offsets_apply;
   seq_t                                  walk_seq;
 
   logic [NUM_SECTORS-1:0][NUM_LINES-1:0] stuck;
@@ -94,6 +95,7 @@ module dmp_eoc
     .o_now          (now),
     .o_xing_first   (xing_first),
     .o_marker_valid (marker_valid),
+    .o_apply        (offsets_apply),
     .o_mode         (mode)
   );
 
@@ -149,7 +151,7 @@ module dmp_eoc
     dmp_deskew u_deskew (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_apply    (xing_first),
+      .i_apply    (offsets_apply),
       .i_offsets  (offsets[s]),
       .i_edges    (ext_edges),
       .i_stamp    (ext_stamp),

@@ -19,15 +19,19 @@ module dmp_timebase
   output now_t        o_now,
   output logic        o_xing_first,
   output logic        o_marker_valid,
+  output logic        o_apply,
   output mode_bcast_t o_mode
 );
 
   // ---------------------------------------------------------------------------
   // Crossing counters
   // ---------------------------------------------------------------------------
+  localparam int APPLY_MIN_CYCLES = 4;
+
   now_t        now_r;
   now_t        now_nxt;
   logic        started_r;
+  logic        apply_ok_r;
   logic        bc_rst;
   logic        xing_end;
 
@@ -47,17 +51,24 @@ module dmp_timebase
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      now_r     <= '0;
-      started_r <= 1'b0;
+      now_r      <= '0;
+      started_r  <= 1'b0;
+      apply_ok_r <= 1'b1;
     end else begin
       now_r     <= now_nxt;
       started_r <= 1'b1;
+      if (xing_end) apply_ok_r <= (now_r.cycle >= CYCLE_W'(APPLY_MIN_CYCLES - 1));
     end
   end
 
   assign o_now          = now_r;
   assign o_xing_first   = (now_r.cycle == '0);
   assign o_marker_valid = (now_r.cycle == '0) && started_r;
+
+  // New offsets wait for a crossing start that follows a crossing of at
+  // least four cycles. Two markers closer than that could swap in deskew if
+  // the reference offset changed between them.
+  assign o_apply        = (now_r.cycle == '0) && apply_ok_r;
 
   // ---------------------------------------------------------------------------
   // Mode boundary
