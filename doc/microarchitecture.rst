@@ -67,9 +67,10 @@ marker uses the line 0 offset. Two events of one line that would leave in
 the same cycle are folded into the earlier one, with multi set.
 
 The offsets of the sector are taken from the register file when ``i_apply``
-is high. The time base raises it in cycle 0 of every crossing that follows a
-crossing of at least four cycles, so that two markers can never swap in the
-slot array. If any loaded offset differs from the
+is high. The time base raises it for every crossing that follows a crossing
+of at least four cycles, so that two markers can never swap in the slot
+array. The pulse comes ``EXTRACT_LATENCY - 1`` cycles after the crossing
+start, so the new offsets act on the edges of the crossing start onward. If any loaded offset differs from the
 one in use, ``o_guard`` is high for the 8 output cycles that follow, and the
 assembler marks every word whose reference event leaves deskew under it as
 merged.

@@ -55,6 +55,9 @@ package dmp_pkg;
   localparam int SLOT_SUB_W = 3;
   localparam int SLOTS_PER_WORD = 5;
 
+  // raw cycle t of the samplers reaches the deskew input in cycle t + 4
+  localparam int EXTRACT_LATENCY = 4;
+
   typedef logic [SEQ_W-1:0] seq_t;
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [BCID_W-1:0] bcid_t;

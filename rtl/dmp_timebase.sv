@@ -67,8 +67,16 @@ module dmp_timebase
 
   // New offsets wait for a crossing start that follows a crossing of at
   // least four cycles. Two markers closer than that could swap in deskew if
-  // the reference offset changed between them.
-  assign o_apply        = (now_r.cycle == '0) && apply_ok_r;
+  // the reference offset changed between them. The pulse is delayed by the
+  // extractor latency, so the new offsets act from the crossing start on.
+  logic [EXTRACT_LATENCY-2:0] apply_pipe_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) apply_pipe_r <= '0;
+    else apply_pipe_r <= {apply_pipe_r[EXTRACT_LATENCY-3:0], (now_r.cycle == '0) && apply_ok_r};
+  end
+
+  assign o_apply = apply_pipe_r[EXTRACT_LATENCY-2];
 
   // ---------------------------------------------------------------------------
   // Mode boundary
