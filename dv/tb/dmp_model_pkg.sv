@@ -1,0 +1,1292 @@
+// =============================================================================
+// dmp_model_pkg.sv : transaction-level reference model and scoreboard
+// =============================================================================
+
+package dmp_model_pkg;
+
+  import dmp_tb_types_pkg::*;
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+  localparam int          NUM_LINES        = 24;
+  localparam int          MAX_SECTORS      = 4;
+  localparam int          NUM_COUNTERS     = 6;
+  localparam int          XING_CYCLES      = 12;
+  localparam int          BCID_MOD         = 4096;
+  localparam longint      FOREVER          = 64'sh3fff_ffff_ffff_ffff;
+
+  // register map
+  localparam int unsigned ADDR_MODE        = 32'h0_0008;
+  localparam int unsigned ADDR_BC_RST      = 32'h0_000C;
+  localparam int unsigned ADDR_TRG_CFG     = 32'h0_0010;
+  localparam int unsigned ADDR_ASM_CFG     = 32'h0_0014;
+  localparam int unsigned ADDR_EXT_CFG     = 32'h0_0018;
+  localparam int unsigned ADDR_CAL_CTRL    = 32'h0_0028;
+  localparam int unsigned ADDR_ERR_CNT     = 32'h0_0100;
+  localparam int unsigned ADDR_CAL_OFS     = 32'h0_0400;
+  localparam int unsigned ERR_CNT_STRIDE   = 32'h20;
+  localparam int unsigned CAL_OFS_STRIDE   = 32'h80;
+
+  // register reset values
+  localparam int unsigned RESET_TRG_CFG    = 32'h0001_0064;
+  localparam int unsigned RESET_ASM_CFG    = 32'h0000_204C;
+  localparam int unsigned RESET_EXT_CFG    = 32'h03C0_0004;
+  localparam int unsigned RESET_CAL_OFS    = 32;
+
+  // counter fields of ERR_CNT
+  localparam int          CNT_MERGED       = 0;
+  localparam int          CNT_PARITY       = 1;
+  localparam int          CNT_OVERFLOW     = 2;
+  localparam int          CNT_STUCK        = 3;
+  localparam int          CNT_LATE         = 4;
+  localparam int          CNT_LOST         = 5;
+
+  // modes
+  localparam int          MODE_OFF         = 0;
+  localparam int          MODE_STREAM      = 1;
+  localparam int          MODE_TRIGGERED   = 2;
+
+  // header types and bits
+  localparam int          HDR_CROSSING     = 1;
+  localparam int          HDR_TRIGGER      = 2;
+  localparam int          HDR_TIMEOUT      = 3;
+  localparam int          BIT_OVERFLOW     = 0;
+  localparam int          BIT_TRIG_LOST    = 1;
+  localparam int          BIT_DROP         = 2;
+
+  // tolerances, in cycles
+  localparam int          GUARD_TOL        = 16;
+  localparam int          STUCK_TOL        = 16;
+  localparam int          COUNT_TOL        = 24;
+  localparam int          RESYNC_DEPTH     = 8;
+  localparam int          MAX_REPORTED     = 10;
+
+  // ===========================================================================
+  // Types
+  // ===========================================================================
+  typedef struct {
+    longint      cycle;
+    int unsigned addr;
+    int unsigned data;
+  } dmp_reg_write_t;
+
+  typedef struct {
+    longint      cycle;
+    byte unsigned id;
+  } dmp_trigger_t;
+
+  typedef struct {
+    int          sector;
+    int unsigned group;
+    int unsigned pattern;
+    bit          flag;
+    int          fine;
+    bit          parity;
+    bit          merged;
+    bit          merged_dc;
+    bit          stuck;
+    bit          stuck_dc;
+    bit          error;
+    bit          error_dc;
+    int          merged_count;
+    longint      xing;
+    longint      ref_time;
+    longint      ref_bin;
+  } dmp_record_t;
+
+  typedef struct {
+    bit [31:0]   word;
+    bit [31:0]   care;
+    bit          ctrl;
+    longint      xing;
+    int          record;
+  } dmp_exp_word_t;
+
+  typedef struct {
+    longint      cycle;
+    bit [31:0]   word;
+    bit          ctrl;
+  } dmp_dut_word_t;
+
+  // one matched record, for the fine-time and BCID targets
+  typedef struct {
+    int          epoch;
+    int          sector;
+    int unsigned group;
+    int unsigned pattern;
+    bit          flag;
+    int          fine;
+    longint      xing;
+    int unsigned seq;
+    int unsigned bcid;
+    longint      xing_start_cycle;
+    longint      tb_bin;
+  } dmp_timing_t;
+
+  // ===========================================================================
+  // Search helpers on sorted queues
+  // ===========================================================================
+  function automatic int last_at_or_before(ref longint q[$], input longint x);
+    int lo;
+    int hi;
+    lo = 0;
+    hi = q.size() - 1;
+    if (hi < 0 || q[0] > x) return -1;
+    while (lo < hi) begin
+      int mid;
+      mid = (lo + hi + 1) / 2;
+      if (q[mid] <= x) lo = mid;
+      else hi = mid - 1;
+    end
+    return lo;
+  endfunction
+
+  function automatic longint nearest_distance(ref longint q[$], input longint x);
+    int     i;
+    longint best;
+    best = FOREVER;
+    i = last_at_or_before(q, x);
+    if (i >= 0) best = x - q[i];
+    if (i + 1 < q.size() && q[i+1] - x < best) best = q[i+1] - x;
+    return best;
+  endfunction
+
+  function automatic string decode_word(bit [31:0] word, bit ctrl);
+    if (!ctrl)
+      return $sformatf("rec s%0d grp %03h pat %02h flag %0d fine %0d err %0d",
+                       word[31:30], word[29:18], word[17:10], word[9], word[8:1], word[0]);
+    return $sformatf("hdr type %0d bcid %0d trig %0d win %0d drop %0d tlost %0d ovf %0d",
+                     word[31:30], word[29:18], word[17:10], word[9:8], word[2], word[1], word[0]);
+  endfunction
+
+  // ===========================================================================
+  // Value timeline, changes in cycle order
+  // ===========================================================================
+  class dmp_timeline;
+    longint      at[$];
+    int unsigned value[$];
+
+    function new(int unsigned initial_value);
+      at.push_back(-FOREVER);
+      value.push_back(initial_value);
+    endfunction
+
+    function void set(longint cycle, int unsigned new_value);
+      if (at[$] == cycle) value[$] = new_value;
+      else begin
+        at.push_back(cycle);
+        value.push_back(new_value);
+      end
+    endfunction
+
+    function int unsigned get(longint cycle);
+      int i;
+      i = last_at_or_before(at, cycle);
+      return value[(i < 0) ? 0 : i];
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Prediction for one reset epoch
+  // ===========================================================================
+  class dmp_model_epoch;
+    int            index;
+    longint        release_cycle;
+    longint        end_raw;
+    bit            final_epoch;
+
+    // time base
+    longint        xing_start[$];
+    int unsigned   xing_bcid[$];
+    int            xing_mode[$];
+
+    // records and expected output
+    dmp_record_t   records[$];
+    dmp_exp_word_t words[$];
+    int            group_word[$];
+    int            num_stream_records;
+
+    // counters, as a range
+    longint        count_lo[MAX_SECTORS][NUM_COUNTERS];
+    longint        count_hi[MAX_SECTORS][NUM_COUNTERS];
+    longint        clear_at[MAX_SECTORS][NUM_COUNTERS];
+
+    // features the model does not predict
+    string         unsupported[$];
+
+    function new(int index, longint release_cycle, longint end_raw, bit final_epoch);
+      this.index         = index;
+      this.release_cycle = release_cycle;
+      this.end_raw       = end_raw;
+      this.final_epoch   = final_epoch;
+      foreach (count_lo[s, f]) begin
+        count_lo[s][f] = 0;
+        count_hi[s][f] = 0;
+        clear_at[s][f] = -FOREVER;
+      end
+    endfunction
+
+    function int xing_of(longint cycle);
+      return last_at_or_before(xing_start, cycle);
+    endfunction
+
+    // Steps a counter for an event near `cycle`. An event close to a clear
+    // may land on either side of it, so it only widens the range.
+    function int count_event(int sector, int field, longint cycle, int tol, bit sure);
+      longint clear;
+      clear = clear_at[sector][field];
+      if (cycle >= clear + tol) begin
+        if (sure) count_lo[sector][field]++;
+        count_hi[sector][field]++;
+        return 1;
+      end
+      if (cycle >= clear - tol) begin
+        count_hi[sector][field]++;
+        return 2;
+      end
+      return 0;
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Reference model
+  // ===========================================================================
+  class dmp_ref_model;
+    bit               small_build;
+    int               num_sectors;
+    int               index_depth;
+    int               max_latency;
+
+    // inputs
+    longint           pulse_events[MAX_SECTORS*NUM_LINES][$];
+    longint           reset_low[$];
+    longint           reset_high[$];
+    bit               bc_pulse[longint];
+    dmp_reg_write_t   writes[$];
+    dmp_trigger_t     triggers[$];
+    int               input_errors;
+    string            notes[$];
+
+    // results
+    dmp_model_epoch   epochs[$];
+    bit               computed;
+
+    function new(bit small_build);
+      this.small_build = small_build;
+      num_sectors      = small_build ? 1 : 4;
+      index_depth      = small_build ? 192 : 640;
+      max_latency      = small_build ? 128 : 512;
+      input_errors     = 0;
+      computed         = 0;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Stimulus
+    // -------------------------------------------------------------------------
+    function void add_pulse(line_pulse_t p);
+      longint rise_bin;
+      longint fall_bin;
+      int     idx;
+      if (p.sector < 0 || p.sector >= num_sectors || p.line < 0 || p.line >= NUM_LINES) begin
+        $error("model: pulse on sector %0d line %0d is outside the build", p.sector, p.line);
+        input_errors++;
+        return;
+      end
+      rise_bin = bin_at_or_after(p.rise_ps);
+      fall_bin = bin_at_or_after(p.fall_ps);
+      if (fall_bin <= rise_bin) return;
+
+      // Rises sort ahead of falls in the same bin, so touching pulses join.
+      idx = p.sector * NUM_LINES + p.line;
+      pulse_events[idx].push_back(rise_bin * 2);
+      pulse_events[idx].push_back(fall_bin * 2 + 1);
+      computed = 0;
+    endfunction
+
+    function void reset_asserted(longint cycle);
+      reset_low.push_back(cycle);
+      computed = 0;
+    endfunction
+
+    function void reset_released(longint cycle);
+      reset_high.push_back(cycle);
+      computed = 0;
+    endfunction
+
+    function void bc_reset(longint cycle);
+      bc_pulse[cycle] = 1;
+      computed = 0;
+    endfunction
+
+    function void reg_write(longint cycle, int unsigned addr, int unsigned data);
+      dmp_reg_write_t w;
+      w.cycle = cycle;
+      w.addr  = addr;
+      w.data  = data;
+      writes.push_back(w);
+      if (addr == ADDR_BC_RST) bc_pulse[cycle] = 1;
+      computed = 0;
+    endfunction
+
+    // An offset loaded by the calibration engine, as read back from CAL_OFS.
+    // It is handled like an APB write completing in `cycle`.
+    function void cal_offset(longint cycle, int sector, int line, int unsigned value);
+      reg_write(cycle, ADDR_CAL_OFS + CAL_OFS_STRIDE * sector + 4 * line, value);
+    endfunction
+
+    function void trigger(longint cycle, byte unsigned id);
+      dmp_trigger_t t;
+      t.cycle = cycle;
+      t.id    = id;
+      triggers.push_back(t);
+      computed = 0;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Prediction
+    // -------------------------------------------------------------------------
+    function void compute(longint end_cycle);
+      if (computed) return;
+      epochs.delete();
+      foreach (pulse_events[i]) pulse_events[i].sort();
+      writes.sort(w) with (w.cycle);
+      triggers.sort(t) with (t.cycle);
+      reset_low.sort();
+      reset_high.sort();
+
+      foreach (reset_high[i]) begin
+        longint         stop;
+        dmp_model_epoch e;
+        stop = end_cycle;
+        foreach (reset_low[j]) begin
+          if (reset_low[j] > reset_high[i] && reset_low[j] < stop) stop = reset_low[j];
+        end
+        e = new(i, reset_high[i], stop - reset_high[i], i == reset_high.size() - 1);
+        compute_epoch(e);
+        epochs.push_back(e);
+      end
+      computed = 1;
+    endfunction
+
+    local function void compute_epoch(dmp_model_epoch e);
+      longint      bc_cycles[$];
+      dmp_timeline asm_cfg;
+      dmp_timeline ext_cfg;
+      dmp_timeline trg_cfg;
+      dmp_timeline mode_by_xing;
+      dmp_timeline offsets[MAX_SECTORS*NUM_LINES];
+      longint      guard[MAX_SECTORS][$];
+      longint      ref_keys[MAX_SECTORS][$];
+      longint      data_keys[MAX_SECTORS][$];
+      longint      stuck_start[MAX_SECTORS][$];
+      longint      stuck_end[MAX_SECTORS][$];
+      longint      start;
+      int unsigned bcid;
+      int          next_bc;
+
+      // bunch-crossing resets in this epoch
+      foreach (bc_pulse[c]) begin
+        if (c >= e.release_cycle && c - e.release_cycle < e.end_raw) bc_cycles.push_back(c - e.release_cycle);
+      end
+      bc_cycles.sort();
+
+      // crossing starts, one past the end
+      start   = 0;
+      bcid    = 0;
+      next_bc = 0;
+      while (1) begin
+        e.xing_start.push_back(start);
+        e.xing_bcid.push_back(bcid);
+        if (start > e.end_raw) break;
+        while (next_bc < bc_cycles.size() && bc_cycles[next_bc] < start) next_bc++;
+        if (next_bc < bc_cycles.size() && bc_cycles[next_bc] < start + XING_CYCLES) begin
+          start = bc_cycles[next_bc] + 1;
+          bcid  = 0;
+          next_bc++;
+        end else begin
+          start += XING_CYCLES;
+          bcid   = (bcid + 1) % BCID_MOD;
+        end
+      end
+
+      // register writes
+      asm_cfg      = new(RESET_ASM_CFG);
+      ext_cfg      = new(RESET_EXT_CFG);
+      trg_cfg      = new(RESET_TRG_CFG);
+      mode_by_xing = new(MODE_OFF);
+      foreach (offsets[i]) offsets[i] = new(RESET_CAL_OFS);
+      foreach (writes[i]) begin
+        longint      raw;
+        int unsigned addr;
+        int unsigned data;
+        int          k;
+        raw  = writes[i].cycle - e.release_cycle;
+        addr = writes[i].addr;
+        data = writes[i].data;
+        if (raw < 0 || raw >= e.end_raw) continue;
+        k = e.xing_of(raw);
+        if (addr == ADDR_MODE) begin
+          if (data[1:0] != 2'd3) mode_by_xing.set(k + 1, data[1:0]);
+        end else if (addr == ADDR_TRG_CFG) begin
+          trg_cfg.set(raw + 1, data);
+        end else if (addr == ADDR_ASM_CFG) begin
+          asm_cfg.set(raw, data);
+        end else if (addr == ADDR_EXT_CFG) begin
+          ext_cfg.set(raw, data);
+        end else if (addr == ADDR_CAL_CTRL) begin
+          if (data[0] && !data[1])
+            notes.push_back($sformatf("calibration with automatic load at raw cycle %0d, offsets follow cal_offset()", raw));
+        end else if (addr >= ADDR_ERR_CNT && addr < ADDR_ERR_CNT + ERR_CNT_STRIDE * num_sectors) begin
+          int sector;
+          int field;
+          sector = (addr - ADDR_ERR_CNT) / ERR_CNT_STRIDE;
+          field  = ((addr - ADDR_ERR_CNT) % ERR_CNT_STRIDE) / 4;
+          if (field == CNT_LATE) begin
+            for (int s = 0; s < MAX_SECTORS; s++) e.clear_at[s][field] = raw;
+          end else if (field < NUM_COUNTERS) begin
+            e.clear_at[sector][field] = raw;
+          end
+        end else if (addr >= ADDR_CAL_OFS && addr < ADDR_CAL_OFS + CAL_OFS_STRIDE * num_sectors) begin
+          int sector;
+          int line;
+          sector = (addr - ADDR_CAL_OFS) / CAL_OFS_STRIDE;
+          line   = ((addr - ADDR_CAL_OFS) % CAL_OFS_STRIDE) / 4;
+          if (line < NUM_LINES) begin
+            int j;
+            // the first crossing start after one of at least four cycles
+            j = k + 1;
+            while (j < e.xing_start.size() && e.xing_start[j] - e.xing_start[j-1] < 4) j++;
+            if (j < e.xing_start.size()) offsets[sector*NUM_LINES+line].set(e.xing_start[j], data[5:0]);
+          end
+        end
+      end
+      for (int k = 0; k < e.xing_start.size(); k++) e.xing_mode.push_back(mode_by_xing.get(k));
+
+      // deskew guard points, where an offset really changes
+      for (int s = 0; s < num_sectors; s++) begin
+        for (int l = 0; l < NUM_LINES; l++) begin
+          dmp_timeline t;
+          t = offsets[s*NUM_LINES+l];
+          for (int i = 1; i < t.at.size(); i++) begin
+            if (t.value[i] != t.value[i-1]) guard[s].push_back(t.at[i]);
+          end
+        end
+        guard[s].sort();
+      end
+
+      // edges of every line
+      for (int s = 0; s < num_sectors; s++) begin
+        for (int l = 0; l < NUM_LINES; l++) begin
+          extract_line(e, s, l, ext_cfg, offsets[s*NUM_LINES+l], ref_keys[s], data_keys[s],
+                       stuck_start[s], stuck_end[s]);
+        end
+        data_keys[s].sort();
+      end
+
+      // word assembly
+      for (int s = 0; s < num_sectors; s++) begin
+        assemble_sector(e, s, asm_cfg, ref_keys[s], data_keys[s], guard[s], stuck_start[s], stuck_end[s]);
+      end
+
+      build_output(e, trg_cfg);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Leading edges, stuck episodes, deskew and folding of one line
+    // -------------------------------------------------------------------------
+    local function void extract_line(dmp_model_epoch e, int s, int l, dmp_timeline ext_cfg,
+                                     dmp_timeline offset, ref longint ref_keys[$],
+                                     ref longint data_keys[$], ref longint stuck_start[$],
+                                     ref longint stuck_end[$]);
+      longint raw_bin[$];
+      bit     raw_multi[$];
+      longint keys[$];
+      longint shift;
+      longint limit;
+      longint rise;
+      longint episode_start;
+      longint episode_end;
+      int     depth;
+      int     idx;
+
+      idx           = s * NUM_LINES + l;
+      shift         = 16 * e.release_cycle;
+      limit         = 16 * e.end_raw;
+      depth         = 0;
+      rise          = 0;
+      episode_start = FOREVER;
+      episode_end   = FOREVER;
+
+      for (int i = 0; i < pulse_events[idx].size(); i++) begin
+        longint key;
+        longint bin;
+        key = pulse_events[idx][i];
+        bin = (key >>> 1) - shift;
+        if (key[0] == 1'b0) begin
+          if (depth == 0) rise = bin;
+          depth++;
+        end else begin
+          depth--;
+          if (depth == 0) begin
+            longint a;
+            longint b;
+            longint lo;
+            longint hi;
+            a  = rise;
+            b  = bin;
+            lo = (a < 0) ? 0 : a;
+            hi = (b > limit) ? limit : b;
+            if (hi > lo) begin
+              longint first_high;
+              longint last_high;
+
+              // Bin -1 counts as high, so a line high at bin 0 has no edge.
+              if (a >= 1) begin
+                int unsigned min_width;
+                longint      cycle;
+                min_width = ext_cfg.get(a >>> 4) & 4'hF;
+                if (min_width == 0) min_width = 1;
+                cycle = a >>> 4;
+                if (b - a >= min_width && !(cycle >= episode_start && cycle < episode_end)) begin
+                  if (raw_bin.size() > 0 && (raw_bin[$] >>> 4) == cycle) raw_multi[$] = 1;
+                  else begin
+                    raw_bin.push_back(a);
+                    raw_multi.push_back(0);
+                  end
+                end
+              end
+
+              // high cycles of this interval
+              first_high = (lo + 15) >>> 4;
+              last_high  = (hi >>> 4) - 1;
+              if (last_high >= first_high) begin
+                longint stuck_limit;
+                stuck_limit = ext_cfg.get(first_high) >> 16;
+                if (last_high - first_high + 1 >= stuck_limit + 1) begin
+                  episode_start = first_high + stuck_limit + 1;
+                  episode_end   = last_high + 2;
+                  if (episode_start < e.end_raw) begin
+                    stuck_start.push_back(episode_start);
+                    stuck_end.push_back(episode_end);
+                    void'(e.count_event(s, CNT_STUCK, episode_start, STUCK_TOL, 1));
+                  end
+                end
+              end
+            end
+          end
+        end
+      end
+
+      // deskew, then fold edges sharing a deskewed cycle into the earliest
+      foreach (raw_bin[i]) begin
+        longint o;
+        o = offset.get(raw_bin[i] >>> 4);
+        keys.push_back((raw_bin[i] + o) * 128 + o * 2 + raw_multi[i]);
+      end
+      keys.sort();
+      begin
+        longint folded[$];
+        foreach (keys[i]) begin
+          if (folded.size() > 0 && ((folded[$] >>> 7) >>> 4) == ((keys[i] >>> 7) >>> 4))
+            folded[$] = folded[$] | 1;
+          else folded.push_back(keys[i]);
+        end
+        foreach (folded[i]) begin
+          if (l == 0) ref_keys.push_back(folded[i]);
+          else data_keys.push_back((folded[i] >>> 7) * 64 + l * 2 + (folded[i] & 1));
+        end
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Word assembly and orphan groups of one sector
+    // -------------------------------------------------------------------------
+    local function void assemble_sector(dmp_model_epoch e, int s, dmp_timeline asm_cfg,
+                                        ref longint ref_keys[$], ref longint data_keys[$],
+                                        ref longint guard[$], ref longint stuck_start[$],
+                                        ref longint stuck_end[$]);
+      longint stuck_lo[$];
+      longint stuck_hi[$];
+      longint bounds[$];
+      longint refs[$];
+      int     data_ptr;
+      int     ref_ptr;
+      longint group_start;
+
+      // union of stuck episodes over the lines of the sector
+      begin
+        longint order[$];
+        foreach (stuck_start[i]) order.push_back(stuck_start[i] * 1024 * 1024 + i);
+        order.sort();
+        foreach (order[k]) begin
+          int i;
+          i = order[k] % (1024 * 1024);
+          if (stuck_hi.size() > 0 && stuck_start[i] <= stuck_hi[$]) begin
+            if (stuck_end[i] > stuck_hi[$]) stuck_hi[$] = stuck_end[i];
+          end else begin
+            stuck_lo.push_back(stuck_start[i]);
+            stuck_hi.push_back(stuck_end[i]);
+          end
+          bounds.push_back(stuck_start[i]);
+          bounds.push_back(stuck_end[i]);
+        end
+        bounds.sort();
+      end
+
+      foreach (ref_keys[i]) refs.push_back(ref_keys[i] >>> 7);
+      data_ptr = 0;
+      foreach (ref_keys[i]) begin
+        dmp_record_t rec;
+        longint      r;
+        longint      g;
+        longint      cycle;
+        int unsigned cfg;
+        int          window;
+        int          spread;
+        int          merge_dist;
+        bit [23:0]   lines;
+        int          k;
+
+        r          = refs[i];
+        g          = r - ((ref_keys[i] >>> 1) & 63);
+        cycle      = g >>> 4;
+        cfg        = asm_cfg.get(cycle);
+        window     = cfg & 4'hF;
+        spread     = (cfg >> 4) & 4'hF;
+        merge_dist = (cfg >> 8) & 6'h3F;
+        lines      = 24'h1;
+        rec.merged = ref_keys[i][0];
+
+        // neighbouring references
+        if (i > 0 && r - refs[i-1] < merge_dist) rec.merged = 1;
+        if (i + 1 < refs.size() && refs[i+1] - r < merge_dist) rec.merged = 1;
+
+        // data edges around the reference
+        while (data_ptr < data_keys.size() && (data_keys[data_ptr] >>> 6) < r - 64) data_ptr++;
+        for (int j = data_ptr; j < data_keys.size(); j++) begin
+          longint d;
+          longint distance;
+          int     line;
+          d = data_keys[j] >>> 6;
+          if (d > r + merge_dist) break;
+          distance = (d > r) ? d - r : r - d;
+          line = (data_keys[j] >> 1) & 31;
+          if (distance <= window) begin
+            if (lines[line]) rec.merged = 1;
+            lines[line] = 1;
+            if (data_keys[j][0]) rec.merged = 1;
+            if (distance > spread) rec.merged = 1;
+          end else if (distance <= merge_dist) begin
+            rec.merged = 1;
+          end
+        end
+
+        // fields and error bits
+        rec.sector    = s;
+        rec.group     = lines[12:1];
+        rec.pattern   = lines[20:13];
+        rec.flag      = lines[23];
+        rec.parity    = ((^lines[12:1]) ^ lines[21]) != 1'b1 || ((^lines[20:13]) ^ lines[23] ^ lines[22]) != 1'b0;
+        rec.merged_dc = !rec.merged && (nearest_distance(guard, cycle) <= GUARD_TOL ||
+                                        nearest_distance(guard, r >>> 4) <= GUARD_TOL);
+        k             = last_at_or_before(stuck_lo, cycle);
+        rec.stuck     = k >= 0 && cycle < stuck_hi[k];
+        rec.stuck_dc  = nearest_distance(bounds, cycle) <= STUCK_TOL;
+        rec.error     = rec.parity || rec.merged || (rec.stuck && !rec.stuck_dc);
+        rec.error_dc  = !rec.error && (rec.merged_dc || rec.stuck_dc);
+
+        // stamp from the raw bin of the reference edge
+        k             = e.xing_of(cycle);
+        rec.xing      = k;
+        rec.fine      = (cycle - e.xing_start[k]) * 16 + (g & 15);
+        rec.ref_time  = r;
+        rec.ref_bin   = g;
+
+        // counters
+        if (rec.parity) void'(e.count_event(s, CNT_PARITY, cycle + 4, COUNT_TOL, 1));
+        rec.merged_count = 0;
+        if (rec.merged) rec.merged_count = e.count_event(s, CNT_MERGED, cycle + 4, COUNT_TOL, 1);
+        else if (rec.merged_dc) begin
+          rec.merged_count = e.count_event(s, CNT_MERGED, cycle + 4, COUNT_TOL, 0);
+        end
+        e.records.push_back(rec);
+      end
+
+      // orphan data edges and lost-word groups
+      ref_ptr     = 0;
+      group_start = -FOREVER;
+      foreach (data_keys[j]) begin
+        longint d;
+        int     merge_dist;
+        bit     orphan;
+        d          = data_keys[j] >>> 6;
+        merge_dist = (asm_cfg.get(d >>> 4) >> 8) & 6'h3F;
+        while (ref_ptr < refs.size() && refs[ref_ptr] < d - 64) ref_ptr++;
+        orphan = 1;
+        for (int i = ref_ptr; i < refs.size() && refs[i] <= d + merge_dist; i++) begin
+          if (refs[i] >= d - merge_dist) begin
+            orphan = 0;
+            break;
+          end
+        end
+        if (orphan && d - group_start > merge_dist) begin
+          group_start = d;
+          void'(e.count_event(s, CNT_LOST, (d >>> 4) + 4, COUNT_TOL, 1));
+        end
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Output in crossing order, stream crossings and served triggers
+    // -------------------------------------------------------------------------
+    local function void push_header(dmp_model_epoch e, int kind, longint xing, int unsigned bcid,
+                                    int unsigned id, int unsigned win_idx);
+      dmp_exp_word_t hdr;
+      hdr.word   = {2'(kind), 12'(bcid), 8'(id), 2'(win_idx), 8'd0};
+      hdr.care   = ~(32'd1 << BIT_DROP);
+      hdr.ctrl   = 1;
+      hdr.xing   = xing;
+      hdr.record = -1;
+      e.group_word.push_back(e.words.size());
+      e.words.push_back(hdr);
+    endfunction
+
+    local function void push_records(dmp_model_epoch e, longint xing, ref int by_xing[longint][$]);
+      int list[$];
+      if (!by_xing.exists(xing)) return;
+      list = by_xing[xing];
+      foreach (list[i]) begin
+        dmp_exp_word_t w;
+        dmp_record_t   r;
+        r        = e.records[list[i]];
+        w.word   = {2'(r.sector), 12'(r.group), 8'(r.pattern), r.flag, 8'(r.fine), r.error};
+        w.care   = r.error_dc ? 32'hFFFF_FFFE : 32'hFFFF_FFFF;
+        w.ctrl   = 0;
+        w.xing   = xing;
+        w.record = list[i];
+        e.words.push_back(w);
+        e.num_stream_records++;
+      end
+    endfunction
+
+    local function void build_output(dmp_model_epoch e, dmp_timeline trg_cfg);
+      int ordered[MAX_SECTORS][$];
+      int by_xing[longint][$];
+      int next_trigger;
+
+      // records of each sector by crossing, then reference time
+      foreach (e.records[i]) ordered[e.records[i].sector].push_back(i);
+      for (int s = 0; s < num_sectors; s++) begin
+        bit sorted;
+        sorted = 1;
+        for (int i = 1; i < ordered[s].size(); i++) begin
+          if (e.records[ordered[s][i]].xing < e.records[ordered[s][i-1]].xing) sorted = 0;
+        end
+        if (!sorted) begin
+          longint keys[$];
+          int     by_key[longint];
+          for (int i = 0; i < ordered[s].size(); i++) begin
+            longint key;
+            key = (e.records[ordered[s][i]].xing << 40) + e.records[ordered[s][i]].ref_time;
+            keys.push_back(key);
+            by_key[key] = ordered[s][i];
+          end
+          keys.sort();
+          foreach (keys[i]) ordered[s][i] = by_key[keys[i]];
+        end
+        for (int i = 0; i < ordered[s].size(); i++) by_xing[e.records[ordered[s][i]].xing].push_back(ordered[s][i]);
+      end
+
+      // A stream crossing goes out after it closes, and a trigger is served
+      // in its own crossing, so both are walked by crossing.
+      e.num_stream_records = 0;
+      next_trigger         = 0;
+      for (int k = 0; k + 1 < e.xing_start.size(); k++) begin
+        if (e.xing_start[k+1] > e.end_raw) break;
+        if (e.xing_mode[k] == MODE_STREAM && by_xing.exists(k)) begin
+          push_header(e, HDR_CROSSING, k, e.xing_bcid[k], 0, 0);
+          push_records(e, k, by_xing);
+        end
+
+        while (next_trigger < triggers.size()) begin
+          longint      raw;
+          int unsigned cfg;
+          longint      latency;
+          int          window;
+          longint      first;
+          bit          freed;
+          raw = triggers[next_trigger].cycle - e.release_cycle;
+          if (raw >= e.xing_start[k+1]) break;
+          next_trigger++;
+          if (raw < 0 || e.xing_mode[k] != MODE_TRIGGERED) continue;
+
+          cfg     = trg_cfg.get(raw);
+          latency = cfg & 10'h3FF;
+          window  = (cfg >> 16) & 3'h7;
+          first   = k - latency;
+          freed   = first < 0;
+          for (int c = 0; c < window && !freed; c++) begin
+            if (e.xing_mode[first+c] != MODE_TRIGGERED) freed = 1;
+          end
+          if (freed) begin
+            push_header(e, HDR_TIMEOUT, k, e.xing_bcid[k], triggers[next_trigger-1].id, 0);
+            for (int s = 0; s < num_sectors; s++) void'(e.count_event(s, CNT_LATE, raw, COUNT_TOL, 1));
+          end else begin
+            for (int c = 0; c < window; c++) begin
+              push_header(e, HDR_TRIGGER, first + c, e.xing_bcid[first+c], triggers[next_trigger-1].id, c);
+              push_records(e, first + c, by_xing);
+            end
+          end
+        end
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Queries
+    // -------------------------------------------------------------------------
+    function int epoch_of(longint cycle);
+      int found;
+      found = -1;
+      foreach (epochs[i]) begin
+        if (epochs[i].release_cycle <= cycle) found = i;
+      end
+      return found;
+    endfunction
+
+    function int num_records();
+      int n;
+      n = 0;
+      foreach (epochs[i]) n += epochs[i].records.size();
+      return n;
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Hook for matched records
+  // ===========================================================================
+  virtual class dmp_timing_sink;
+    pure virtual function void put(dmp_timing_t t);
+  endclass
+
+  // ===========================================================================
+  // Scoreboard
+  // ===========================================================================
+  class dmp_scoreboard;
+    dmp_ref_model   model;
+    dmp_timing_sink timing_sink;
+    dmp_timing_t    timing[$];
+    bit             lossy;
+    dmp_dut_word_t  dut_words[$];
+    longint         dut_count[int];
+
+    // results
+    int             errors;
+    int             words_compared;
+    int             records_matched;
+    int             headers_matched;
+    longint         missing[MAX_SECTORS];
+    bit             missed[longint];
+    longint         merged_fixed_lo;
+    longint         merged_fixed_hi;
+    string          reports[$];
+
+    function new(dmp_ref_model model);
+      this.model  = model;
+      lossy       = 0;
+      timing_sink = null;
+    endfunction
+
+    function void set_lossy(bit lossy);
+      this.lossy = lossy;
+    endfunction
+
+    function void set_timing_sink(dmp_timing_sink sink);
+      timing_sink = sink;
+    endfunction
+
+    function void dut_word(longint cycle, int unsigned word, bit ctrl);
+      dmp_dut_word_t w;
+      if (ctrl && word == 0) return;
+      w.cycle = cycle;
+      w.word  = word;
+      w.ctrl  = ctrl;
+      dut_words.push_back(w);
+    endfunction
+
+    function void dut_counter(int sector, int field, int unsigned value);
+      dut_count[sector * 8 + field] = value;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Error log
+    // -------------------------------------------------------------------------
+    local function void fail(string what);
+      errors++;
+      if (reports.size() < MAX_REPORTED) reports.push_back(what);
+    endfunction
+
+    local function string show_expected(dmp_model_epoch e, int i);
+      string text;
+      text = decode_word(e.words[i].word, e.words[i].ctrl);
+      if (e.words[i].record >= 0) begin
+        dmp_record_t r;
+        r = e.records[e.words[i].record];
+        text = {text, $sformatf(" (crossing %0d, raw bin %0d", r.xing, r.ref_bin)};
+        if (r.parity) text = {text, ", parity"};
+        if (r.merged) text = {text, ", merged"};
+        if (r.stuck) text = {text, ", stuck"};
+        if (r.error_dc) text = {text, ", error bit free"};
+        text = {text, ")"};
+      end else begin
+        text = {text, $sformatf(" (crossing %0d)", e.words[i].xing)};
+      end
+      return text;
+    endfunction
+
+    local function bit same(dmp_exp_word_t x, bit [31:0] care, dmp_dut_word_t w);
+      return x.ctrl == w.ctrl && ((x.word ^ w.word) & care) == 0;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Matched words
+    // -------------------------------------------------------------------------
+    local function void matched(dmp_model_epoch e, int i, dmp_dut_word_t w);
+      dmp_record_t r;
+      dmp_timing_t t;
+      words_compared++;
+      if (e.words[i].record < 0) begin
+        headers_matched++;
+        return;
+      end
+      records_matched++;
+      r = e.records[e.words[i].record];
+
+      // a guard-tolerant merged bit is settled by the word seen
+      if (r.merged_dc && r.merged_count == 1) begin
+        if (!w.word[0]) merged_fixed_hi++;
+        else if (!r.parity && !r.stuck && !r.stuck_dc) merged_fixed_lo++;
+      end
+
+      t.epoch            = e.index;
+      t.sector           = w.word[31:30];
+      t.group            = w.word[29:18];
+      t.pattern          = w.word[17:10];
+      t.flag             = w.word[9];
+      t.fine             = w.word[8:1];
+      t.xing             = r.xing;
+      t.seq              = r.xing & 16'hFFFF;
+      t.bcid             = e.xing_bcid[r.xing];
+      t.xing_start_cycle = e.release_cycle + e.xing_start[r.xing];
+      t.tb_bin           = 16 * t.xing_start_cycle + t.fine;
+      timing.push_back(t);
+      if (timing_sink != null) timing_sink.put(t);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Exact order, with resynchronisation after a mismatch
+    // -------------------------------------------------------------------------
+    local function void compare_exact(dmp_model_epoch e, ref dmp_dut_word_t seen[$]);
+      int     i;
+      int     j;
+      longint lost;
+      i    = 0;
+      j    = 0;
+      lost = 0;
+      while (i < e.words.size() && j < seen.size()) begin
+        int skip;
+        if (same(e.words[i], e.words[i].care, seen[j])) begin
+          if (seen[j].ctrl && seen[j].word[BIT_DROP] && lost == 0)
+            fail($sformatf("cycle %0d: DROP set with nothing dropped: %s", seen[j].cycle,
+                           decode_word(seen[j].word, 1)));
+          matched(e, i, seen[j]);
+          i++;
+          j++;
+          continue;
+        end
+
+        // words missing from the output
+        skip = 0;
+        for (int d = 1; d <= RESYNC_DEPTH && i + d < e.words.size(); d++) begin
+          if (same(e.words[i+d], e.words[i+d].care, seen[j])) begin
+            skip = d;
+            break;
+          end
+        end
+        if (skip > 0) begin
+          for (int d = 0; d < skip; d++) begin
+            fail($sformatf("cycle %0d: missing %s", seen[j].cycle, show_expected(e, i + d)));
+            if (e.words[i+d].record >= 0) lost++;
+          end
+          i += skip;
+          continue;
+        end
+
+        // words the model does not expect
+        for (int d = 1; d <= RESYNC_DEPTH && j + d < seen.size(); d++) begin
+          if (same(e.words[i], e.words[i].care, seen[j+d])) begin
+            skip = d;
+            break;
+          end
+        end
+        if (skip > 0) begin
+          for (int d = 0; d < skip; d++)
+            fail($sformatf("cycle %0d: unexpected %s", seen[j+d].cycle, decode_word(seen[j+d].word, seen[j+d].ctrl)));
+          j += skip;
+          continue;
+        end
+
+        fail($sformatf("cycle %0d: expected %s, seen %s", seen[j].cycle, show_expected(e, i),
+                       decode_word(seen[j].word, seen[j].ctrl)));
+        i++;
+        j++;
+      end
+
+      // A reset cuts the output of an earlier epoch short, so only its prefix is checked.
+      if (e.final_epoch) begin
+        int left;
+        left = e.words.size() - i;
+        if (left > 0) fail($sformatf("%0d expected words never sent, first %s", left, show_expected(e, i)));
+        errors += (left > 1) ? left - 1 : 0;
+      end
+      for (; j < seen.size(); j++)
+        fail($sformatf("cycle %0d: unexpected %s", seen[j].cycle, decode_word(seen[j].word, seen[j].ctrl)));
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Lossy order: records of each crossing form an in-order subsequence
+    // -------------------------------------------------------------------------
+    // A record shared by overlapping trigger windows is counted once.
+    local function void note_missing(dmp_model_epoch e, int i);
+      longint key;
+      key = (longint'(e.index) << 32) + e.words[i].record;
+      if (missed.exists(key)) return;
+      missed[key] = 1;
+      missing[e.records[e.words[i].record].sector]++;
+    endfunction
+
+    local function void close_group(dmp_model_epoch e, int x, int next_record, bit overflow,
+                                    bit has_header, ref bit drop_owed, ref longint lost);
+      int last;
+      int dropped;
+      last    = (x + 1 < e.group_word.size()) ? e.group_word[x+1] : e.words.size();
+      dropped = 0;
+      for (int i = next_record; i < last; i++) begin
+        note_missing(e, i);
+        dropped++;
+      end
+      lost += dropped;
+      if (has_header && overflow && dropped == 0)
+        fail($sformatf("crossing %0d: OVERFLOW set but every record was sent", e.words[e.group_word[x]].xing));
+      if (dropped > 0 && !(has_header && overflow)) drop_owed = 1;
+    endfunction
+
+    local function void compare_lossy(dmp_model_epoch e, ref dmp_dut_word_t seen[$]);
+      bit [31:0] header_care;
+      int        next_group;
+      int        group;
+      int        next_record;
+      bit        overflow;
+      bit        drop_owed;
+      int        headers_since_owed;
+      longint    lost;
+
+      header_care        = ~((32'd1 << BIT_DROP) | (32'd1 << BIT_OVERFLOW));
+      next_group         = 0;
+      group              = -1;
+      next_record        = 0;
+      overflow           = 0;
+      drop_owed          = 0;
+      headers_since_owed = 0;
+      lost               = 0;
+
+      foreach (seen[j]) begin
+        if (seen[j].ctrl) begin
+          int found;
+          found = -1;
+          for (int x = next_group; x < e.group_word.size(); x++) begin
+            if (same(e.words[e.group_word[x]], header_care, seen[j])) begin
+              found = x;
+              break;
+            end
+          end
+          if (found < 0) begin
+            fail($sformatf("cycle %0d: header of no expected crossing %s", seen[j].cycle,
+                           decode_word(seen[j].word, 1)));
+            continue;
+          end
+
+          // close the open crossing and those skipped without a header
+          if (group >= 0) close_group(e, group, next_record, overflow, 1, drop_owed, lost);
+          for (int x = next_group; x < found; x++)
+            close_group(e, x, e.group_word[x] + 1, 0, 0, drop_owed, lost);
+
+          if (seen[j].word[BIT_DROP]) begin
+            if (lost == 0)
+              fail($sformatf("cycle %0d: DROP set with nothing dropped: %s", seen[j].cycle,
+                             decode_word(seen[j].word, 1)));
+            drop_owed          = 0;
+            headers_since_owed = 0;
+          end else if (drop_owed) begin
+            headers_since_owed++;
+          end
+          group       = found;
+          next_group  = found + 1;
+          next_record = e.group_word[found] + 1;
+          overflow    = seen[j].word[BIT_OVERFLOW];
+          matched(e, e.group_word[found], seen[j]);
+        end else begin
+          int last;
+          int found;
+          if (group < 0) begin
+            fail($sformatf("cycle %0d: record before any header %s", seen[j].cycle, decode_word(seen[j].word, 0)));
+            continue;
+          end
+          last  = (group + 1 < e.group_word.size()) ? e.group_word[group+1] : e.words.size();
+          found = -1;
+          for (int i = next_record; i < last; i++) begin
+            if (same(e.words[i], e.words[i].care, seen[j])) begin
+              found = i;
+              break;
+            end
+          end
+          if (found < 0) begin
+            fail($sformatf("cycle %0d: record not expected here (invented, repeated or out of order) %s",
+                           seen[j].cycle, decode_word(seen[j].word, 0)));
+            continue;
+          end
+          for (int i = next_record; i < found; i++) begin
+            note_missing(e, i);
+            lost++;
+          end
+          if (found > next_record && !overflow) drop_owed = 1;
+          next_record = found + 1;
+          matched(e, found, seen[j]);
+        end
+      end
+
+      if (group >= 0) close_group(e, group, next_record, overflow, 1, drop_owed, lost);
+      if (e.final_epoch) begin
+        for (int x = next_group; x < e.group_word.size(); x++)
+          close_group(e, x, e.group_word[x] + 1, 0, 0, drop_owed, lost);
+      end
+      if (drop_owed && headers_since_owed > 0)
+        fail($sformatf("records dropped unsent, but %0d later headers carry no DROP", headers_since_owed));
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Counters of the last epoch
+    // -------------------------------------------------------------------------
+    local function void compare_counters(dmp_model_epoch e, ref int checked);
+      checked = 0;
+      foreach (dut_count[key]) begin
+        int     sector;
+        int     field;
+        longint lo;
+        longint hi;
+        sector = key / 8;
+        field  = key % 8;
+        if (sector >= model.num_sectors || field >= NUM_COUNTERS) begin
+          fail($sformatf("counter [%0d][%0d] read outside the build", sector, field));
+          continue;
+        end
+        lo = e.count_lo[sector][field];
+        hi = e.count_hi[sector][field];
+        if (field == CNT_MERGED) begin
+          lo += merged_fixed_lo;
+          hi -= merged_fixed_hi;
+        end
+        if (field == CNT_OVERFLOW) begin
+          lo = missing[sector];
+          hi = missing[sector];
+        end
+        checked++;
+        if (dut_count[key] < lo || dut_count[key] > hi) begin
+          string name;
+          case (field)
+            CNT_MERGED:   name = "merged";
+            CNT_PARITY:   name = "parity";
+            CNT_OVERFLOW: name = "overflow";
+            CNT_STUCK:    name = "stuck-line";
+            CNT_LATE:     name = "late-trigger";
+            default:      name = "lost-word";
+          endcase
+          if (lo == hi)
+            fail($sformatf("ERR_CNT[%0d] %s: expected %0d, read %0d", sector, name, lo, dut_count[key]));
+          else
+            fail($sformatf("ERR_CNT[%0d] %s: expected %0d to %0d, read %0d", sector, name, lo, hi, dut_count[key]));
+        end
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Final check
+    // -------------------------------------------------------------------------
+    function int final_check(longint end_cycle);
+      dmp_model_epoch last;
+      int             next_word;
+      int             counters_checked;
+      int             expected_words;
+
+      errors          = model.input_errors;
+      words_compared  = 0;
+      records_matched = 0;
+      headers_matched = 0;
+      merged_fixed_lo = 0;
+      merged_fixed_hi = 0;
+      foreach (missing[s]) missing[s] = 0;
+      missed.delete();
+      reports.delete();
+      timing.delete();
+
+      model.compute(end_cycle);
+      if (model.epochs.size() == 0) begin
+        fail("no reset release was reported to the model");
+        $display("SCOREBOARD: %0d errors", errors);
+        return errors;
+      end
+
+      // output of each reset epoch in turn
+      next_word = 0;
+      while (next_word < dut_words.size() && dut_words[next_word].cycle < model.epochs[0].release_cycle) begin
+        fail($sformatf("cycle %0d: word before the first reset release", dut_words[next_word].cycle));
+        next_word++;
+      end
+      expected_words = 0;
+      foreach (model.epochs[i]) begin
+        dmp_model_epoch e;
+        dmp_dut_word_t  seen[$];
+        longint         stop;
+        e    = model.epochs[i];
+        stop = (i + 1 < model.epochs.size()) ? model.epochs[i+1].release_cycle : FOREVER;
+        while (next_word < dut_words.size() && dut_words[next_word].cycle < stop) begin
+          seen.push_back(dut_words[next_word]);
+          next_word++;
+        end
+        expected_words += e.words.size();
+        foreach (e.unsupported[k]) fail({"not predicted by the model: ", e.unsupported[k]});
+        if (lossy) compare_lossy(e, seen);
+        else compare_exact(e, seen);
+      end
+
+      last = model.epochs[$];
+      compare_counters(last, counters_checked);
+
+      // summary
+      $display("SCOREBOARD: %0d words seen, %0d expected, %0d compared (%0d records, %0d headers), %s",
+               dut_words.size(), expected_words, words_compared, records_matched, headers_matched,
+               lossy ? "lossy" : "exact");
+      $display("SCOREBOARD: %0d model records in %0d epochs, %0d counters checked",
+               model.num_records(), model.epochs.size(), counters_checked);
+      if (lossy) begin
+        for (int s = 0; s < model.num_sectors; s++)
+          $display("SCOREBOARD: sector %0d, %0d records missing", s, missing[s]);
+      end
+      foreach (model.notes[k]) $display("SCOREBOARD: note: %s", model.notes[k]);
+      foreach (reports[k]) $display("SCOREBOARD: error %0d: %s", k + 1, reports[k]);
+      $display("SCOREBOARD: %0d errors", errors);
+      return errors;
+    endfunction
+  endclass
+
+endpackage
