@@ -215,8 +215,15 @@ MERGE_DIST bins from it, and later orphans inside the group join it. Each
 group steps the lost-word count once. Under a stuck reference line every
 word sent is therefore counted as lost.
 
-The parity count steps once per record with parity set, and the merged count
-once per record with merged set. Records leave the assembler in deskewed
+A lower reference offset in a new crossing can move that crossing's start
+ahead of the last words of the crossing before it. A word whose deskewed
+reference time is at or after the deskewed start of the next crossing (its
+first bin plus the reference offset in force there) is late. It is dropped
+and counted as a lost word, so every record that leaves is filed under the
+crossing of its reference edge.
+
+The parity count steps once per record sent with parity set, and the merged
+count once per record sent with merged set. Records leave the assembler in deskewed
 time order, each held MERGE_DIST bins at least, and the crossing-start
 marker travels through the same hold, so a record is always written under
 the crossing of its reference edge.

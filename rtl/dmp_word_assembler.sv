@@ -264,21 +264,38 @@ module dmp_word_assembler
     rec_nxt.tag        = xing_tag(emit_stamp.xing);
   end
 
+  // A lower reference offset can let a crossing marker pass words of the
+  // crossing before it. Such a word is late: it is dropped and counted as a
+  // lost word, so that every record is still written under its own crossing.
+  seq_t open_seq_r;
+  logic close_first;
+  seq_t rec_open_seq;
+  logic rec_late;
+  logic rec_late_r;
+
+  assign close_first  = emit_marker.valid && (!check_r.valid || (emit_marker.bin <= check_r.bin));
+  assign rec_open_seq = close_first ? emit_marker.xing.seq : open_seq_r;
+  assign rec_late     = check_r.valid && (emit_stamp.xing.seq != rec_open_seq);
+
   // An edge at the marker's own bin belongs to the crossing that starts, so
   // the close goes first on a tie.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      open_seq_r    <= '0;
       rec_valid_r   <= 1'b0;
+      rec_late_r    <= 1'b0;
       close_valid_r <= 1'b0;
       close_first_r <= 1'b0;
       parity_inc_r  <= '0;
       merged_inc_r  <= '0;
     end else begin
-      rec_valid_r   <= check_r.valid;
+      if (emit_marker.valid) open_seq_r <= emit_marker.xing.seq;
+      rec_valid_r   <= check_r.valid && !rec_late;
+      rec_late_r    <= rec_late;
       close_valid_r <= emit_marker.valid;
-      close_first_r <= emit_marker.valid && (!check_r.valid || (emit_marker.bin <= check_r.bin));
-      parity_inc_r  <= INC_W'(check_r.valid && check_r.parity_err);
-      merged_inc_r  <= INC_W'(check_r.valid && check_r.merged);
+      close_first_r <= close_first;
+      parity_inc_r  <= INC_W'(check_r.valid && !rec_late && check_r.parity_err);
+      merged_inc_r  <= INC_W'(check_r.valid && !rec_late && check_r.merged);
     end
   end
 
@@ -299,6 +316,8 @@ module dmp_word_assembler
   // ---------------------------------------------------------------------------
   // Lost words
   // ---------------------------------------------------------------------------
+  logic [INC_W-1:0] orphan_inc;
+
   dmp_asm_lost #(
       .REACH(REACH)
   ) u_lost (
@@ -307,8 +326,10 @@ module dmp_word_assembler
       .i_merge_dist(i_cfg.merge_dist),
       .i_refs      (ref_hist_r),
       .i_data_map  (data_map_r[CENTER]),
-      .o_lost_inc  (o_lost_inc)
+      .o_lost_inc  (orphan_inc)
   );
+
+  assign o_lost_inc = orphan_inc + INC_W'(rec_late_r);
 
   // configuration and stamp fields used elsewhere
   logic unused_inputs;
@@ -336,7 +357,7 @@ module dmp_word_assembler
 
   a_rec_hold_fixed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (settled_r == SETTLED) |-> o_rec_valid == $past(
+    (settled_r == SETTLED) |-> (o_rec_valid || rec_late_r) == $past(
       i_edges[LINE_REF].valid, HOLD_CYCLES
   ));
 

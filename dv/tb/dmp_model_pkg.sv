@@ -486,7 +486,8 @@ package dmp_model_pkg;
 
       // word assembly
       for (int s = 0; s < num_sectors; s++) begin
-        assemble_sector(e, s, asm_cfg, ref_keys[s], data_keys[s], guard[s], stuck_start[s], stuck_end[s]);
+        assemble_sector(e, s, asm_cfg, offsets[s*NUM_LINES], ref_keys[s], data_keys[s],
+                        guard[s], stuck_start[s], stuck_end[s]);
       end
 
       build_output(e, trg_cfg);
@@ -603,6 +604,7 @@ package dmp_model_pkg;
     // Word assembly and orphan groups of one sector
     // -------------------------------------------------------------------------
     local function void assemble_sector(dmp_model_epoch e, int s, dmp_timeline asm_cfg,
+                                        dmp_timeline ref_offset,
                                         ref longint ref_keys[$], ref longint data_keys[$],
                                         ref longint guard[$], ref longint stuck_start[$],
                                         ref longint stuck_end[$]);
@@ -702,6 +704,16 @@ package dmp_model_pkg;
         rec.fine      = (cycle - e.xing_start[k]) * 16 + (g & 15);
         rec.ref_time  = r;
         rec.ref_bin   = g;
+
+        // a word at or behind the next crossing's deskewed start is late
+        if (k + 1 < e.xing_start.size()) begin
+          longint next_start;
+          next_start = e.xing_start[k+1] * 16 + ref_offset.get(e.xing_start[k+1]);
+          if (r >= next_start) begin
+            void'(e.count_event(s, CNT_LOST, cycle + 4, COUNT_TOL, 1));
+            continue;
+          end
+        end
 
         // counters
         if (rec.parity) void'(e.count_event(s, CNT_PARITY, cycle + 4, COUNT_TOL, 1));

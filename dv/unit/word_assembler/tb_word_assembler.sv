@@ -72,6 +72,11 @@ module tb_word_assembler;
       add_edge(LINE_REF, t, multi);
     endfunction
 
+    function bit has_markers();
+      foreach (marker[c]) if (marker[c].valid) return 1'b1;
+      return 1'b0;
+    endfunction
+
     function void add_marker(int t, xing_t xing);
       int c;
       if (t < 0 || t >= cycles * BINS_PER_CYCLE) return;
@@ -203,6 +208,8 @@ module tb_word_assembler;
     endfunction
 
     function void predict(asm_stim st, cfg_t cfg);
+      seq_t  open_seq;
+      int    late_count;
       item_t rec_item;
       item_t close_item;
       bit    has_rec;
@@ -210,13 +217,13 @@ module tb_word_assembler;
       items.delete();
       parity_count = 0;
       merged_count = 0;
+      open_seq  = '0;
+      late_count = 0;
       for (int c = 0; c < st.cycles; c++) begin
         has_rec   = st.edges[c][LINE_REF].valid;
         has_close = st.marker[c].valid;
         if (has_rec) begin
           rec_item = '{is_close: 1'b0, cycle: c, rec: build_record(st, cfg, c), xing: '0};
-          parity_count += int'(rec_item.rec.parity_err);
-          merged_count += int'(rec_item.rec.merged);
         end
         if (has_close) begin
           close_item = '{is_close: 1'b1, cycle: c, rec: '0, xing: st.marker[c].xing};
@@ -225,12 +232,25 @@ module tb_word_assembler;
         // the marker goes first on a tie
         if (has_close && (!has_rec || st.marker[c].bin <= st.edges[c][LINE_REF].bin)) begin
           items.push_back(close_item);
+          open_seq  = close_item.xing.seq;
           has_close = 1'b0;
         end
-        if (has_rec) items.push_back(rec_item);
-        if (has_close) items.push_back(close_item);
+
+        // a record behind the marker of a later crossing is dropped as lost
+        if (has_rec && (st.stamp[c].xing.seq != open_seq)) begin
+          late_count++;
+        end else if (has_rec) begin
+          items.push_back(rec_item);
+          parity_count += int'(rec_item.rec.parity_err);
+          merged_count += int'(rec_item.rec.merged);
+        end
+        if (has_close) begin
+          items.push_back(close_item);
+          open_seq = close_item.xing.seq;
+        end
       end
       count_lost(st, cfg);
+      lost_count += late_count;
     endfunction
   endclass
 
@@ -345,6 +365,13 @@ module tb_word_assembler;
     int       lost_sum;
     int       test_errors;
     int       delay;
+
+    // crossings at reference offset 32 where a case places no markers
+    if (!st.has_markers()) begin
+      for (int x = 1; x * BINS_PER_XING + 32 < st.cycles * BINS_PER_CYCLE; x++) begin
+        st.add_marker(x * BINS_PER_XING + 32, xing_table[x+2]);
+      end
+    end
 
     model = new();
     model.predict(st, test_cfg);
@@ -715,7 +742,8 @@ module tb_word_assembler;
     void'($urandom(seed));
     $display("seed %0d", seed);
 
-    xing_table[0] = '0;
+    // index 2 is crossing 0, the one open after reset
+    xing_table[0] = '{seq: 16'hFFFE, slot: slot_t'({7'd127, 3'd3}), wrap: 1'b1};
     for (int x = 1; x < MAX_XINGS; x++) xing_table[x] = xing_next(BUILD_LARGE, xing_table[x-1]);
 
     rst_n = 1'b0;
