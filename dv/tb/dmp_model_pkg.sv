@@ -59,6 +59,7 @@ package dmp_model_pkg;
   localparam int          GUARD_TOL        = 16;
   localparam int          STUCK_TOL        = 16;
   localparam int          COUNT_TOL        = 24;
+  localparam int          DROP_TOL         = 64;
   localparam int          RESYNC_DEPTH     = 8;
   localparam int          MAX_REPORTED     = 10;
 
@@ -891,6 +892,9 @@ package dmp_model_pkg;
     bit             lossy;
     dmp_dut_word_t  dut_words[$];
     longint         dut_count[int];
+    int             evicted_xings[$];
+    longint         drop_cycles[$];
+    longint         header_cycles[$];
 
     // results
     int             errors;
@@ -1077,8 +1081,17 @@ package dmp_model_pkg;
       missing[e.records[e.words[i].record].sector]++;
     endfunction
 
+    // Eviction of crossing x happens when the sector closes crossing
+    // x + INDEX_DEPTH - 8, shortly after that crossing's successor starts.
+    local function longint evict_cycle(dmp_model_epoch e, int x);
+      int k;
+      k = x + model.index_depth - 7;
+      if (k >= e.xing_start.size()) return FOREVER;
+      return e.release_cycle + e.xing_start[k];
+    endfunction
+
     local function void close_group(dmp_model_epoch e, int x, int next_record, bit overflow,
-                                    bit has_header, ref bit drop_owed, ref longint lost);
+                                    bit has_header, ref longint lost);
       int last;
       int dropped;
       last    = (x + 1 < e.group_word.size()) ? e.group_word[x+1] : e.words.size();
@@ -1090,7 +1103,7 @@ package dmp_model_pkg;
       lost += dropped;
       if (has_header && overflow && dropped == 0)
         fail($sformatf("crossing %0d: OVERFLOW set but every record was sent", e.words[e.group_word[x]].xing));
-      if (dropped > 0 && !(has_header && overflow)) drop_owed = 1;
+      if (dropped > 0 && !(has_header && overflow)) evicted_xings.push_back(e.words[e.group_word[x]].xing);
     endfunction
 
     local function void compare_lossy(dmp_model_epoch e, ref dmp_dut_word_t seen[$]);
@@ -1099,17 +1112,16 @@ package dmp_model_pkg;
       int        group;
       int        next_record;
       bit        overflow;
-      bit        drop_owed;
-      int        headers_since_owed;
       longint    lost;
 
       header_care        = ~((32'd1 << BIT_DROP) | (32'd1 << BIT_OVERFLOW));
+      evicted_xings.delete();
+      drop_cycles.delete();
+      header_cycles.delete();
       next_group         = 0;
       group              = -1;
       next_record        = 0;
       overflow           = 0;
-      drop_owed          = 0;
-      headers_since_owed = 0;
       lost               = 0;
 
       foreach (seen[j]) begin
@@ -1129,19 +1141,12 @@ package dmp_model_pkg;
           end
 
           // close the open crossing and those skipped without a header
-          if (group >= 0) close_group(e, group, next_record, overflow, 1, drop_owed, lost);
+          if (group >= 0) close_group(e, group, next_record, overflow, 1, lost);
           for (int x = next_group; x < found; x++)
-            close_group(e, x, e.group_word[x] + 1, 0, 0, drop_owed, lost);
+            close_group(e, x, e.group_word[x] + 1, 0, 0, lost);
 
-          if (seen[j].word[BIT_DROP]) begin
-            if (lost == 0)
-              fail($sformatf("cycle %0d: DROP set with nothing dropped: %s", seen[j].cycle,
-                             decode_word(seen[j].word, 1)));
-            drop_owed          = 0;
-            headers_since_owed = 0;
-          end else if (drop_owed) begin
-            headers_since_owed++;
-          end
+          header_cycles.push_back(seen[j].cycle);
+          if (seen[j].word[BIT_DROP]) drop_cycles.push_back(seen[j].cycle);
           group       = found;
           next_group  = found + 1;
           next_record = e.group_word[found] + 1;
@@ -1171,19 +1176,38 @@ package dmp_model_pkg;
             note_missing(e, i);
             lost++;
           end
-          if (found > next_record && !overflow) drop_owed = 1;
+          if (found > next_record && !overflow) evicted_xings.push_back(e.words[e.group_word[group]].xing);
           next_record = found + 1;
           matched(e, found, seen[j]);
         end
       end
 
-      if (group >= 0) close_group(e, group, next_record, overflow, 1, drop_owed, lost);
+      if (group >= 0) close_group(e, group, next_record, overflow, 1, lost);
       if (e.final_epoch) begin
         for (int x = next_group; x < e.group_word.size(); x++)
-          close_group(e, x, e.group_word[x] + 1, 0, 0, drop_owed, lost);
+          close_group(e, x, e.group_word[x] + 1, 0, 0, lost);
       end
-      if (drop_owed && headers_since_owed > 0)
-        fail($sformatf("records dropped unsent, but %0d later headers carry no DROP", headers_since_owed));
+
+      // DROP goes on the next header to leave after an eviction, which can
+      // come before the evicted crossings in output order
+      foreach (drop_cycles[i]) begin
+        bit justified;
+        justified = 0;
+        foreach (evicted_xings[k]) if (evict_cycle(e, evicted_xings[k]) <= drop_cycles[i] + DROP_TOL) justified = 1;
+        if (!justified) fail($sformatf("cycle %0d: DROP set with no eviction loss before it", drop_cycles[i]));
+      end
+      foreach (evicted_xings[k]) begin
+        bit later_header;
+        bit flagged;
+        later_header = 0;
+        flagged      = 0;
+        foreach (header_cycles[i]) if (header_cycles[i] >= evict_cycle(e, evicted_xings[k]) + DROP_TOL) later_header = 1;
+        foreach (drop_cycles[i]) if (drop_cycles[i] >= evict_cycle(e, evicted_xings[k]) - DROP_TOL) flagged = 1;
+        if (header_cycles.size() == 0 || evict_cycle(e, evicted_xings[k]) > header_cycles[$] + DROP_TOL)
+          fail($sformatf("crossing %0d lost records without OVERFLOW before it could be evicted", evicted_xings[k]));
+        else if (later_header && !flagged)
+          fail($sformatf("crossing %0d lost records unsent, but no later header carries DROP", evicted_xings[k]));
+      end
     endfunction
 
     // -------------------------------------------------------------------------
