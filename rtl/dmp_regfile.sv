@@ -1,0 +1,571 @@
+// =============================================================================
+// dmp_regfile.sv : APB slave, configuration, offsets and counters
+// =============================================================================
+
+module dmp_regfile
+  import dmp_pkg::*;
+#(
+    parameter build_e BUILD = BUILD_LARGE,
+    localparam int NUM_SECTORS = build_sectors(BUILD)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // APB
+    input  logic                  i_psel,
+    input  logic                  i_penable,
+    input  logic                  i_pwrite,
+    input  logic [APB_ADDR_W-1:0] i_paddr,
+    input  logic [APB_DATA_W-1:0] i_pwdata,
+    output logic [APB_DATA_W-1:0] o_prdata,
+    output logic                  o_pready,
+    output logic                  o_pslverr,
+
+    // configuration
+    output cfg_t                          o_cfg,
+    output offsets_t    [NUM_SECTORS-1:0] o_offsets,
+    output logic                          o_bc_rst,
+    output logic                          o_mode_wr_valid,
+    output mode_e                         o_mode_wr,
+    input  mode_bcast_t                   i_mode,
+
+    // status and counters
+    input err_inc_t [NUM_SECTORS-1:0]                i_err_inc,
+    input logic     [      INC_W-1:0]                i_late_inc,
+    input logic     [NUM_SECTORS-1:0][NUM_LINES-1:0] i_stuck
+);
+
+  // ---------------------------------------------------------------------------
+  // Register map
+  // ---------------------------------------------------------------------------
+  localparam logic [APB_ADDR_W-1:0] ADDR_ID = 20'h00000;
+  localparam logic [APB_ADDR_W-1:0] ADDR_BUILD = 20'h00004;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MODE = 20'h00008;
+  localparam logic [APB_ADDR_W-1:0] ADDR_BC_RST = 20'h0000C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_TRG_CFG = 20'h00010;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ASM_CFG = 20'h00014;
+  localparam logic [APB_ADDR_W-1:0] ADDR_EXT_CFG = 20'h00018;
+  localparam logic [APB_ADDR_W-1:0] ADDR_INJ_CFG = 20'h0001C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_INJ_CTRL = 20'h00020;
+  localparam logic [APB_ADDR_W-1:0] ADDR_INJ_STAT = 20'h00024;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CAL_CTRL = 20'h00028;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CAL_STAT = 20'h0002C;
+
+  // sector-indexed blocks, {base bits, sector, index, 2'b00}
+  localparam logic [APB_ADDR_W-1:0] BASE_CAL_RANGE = 20'h00030;
+  localparam logic [APB_ADDR_W-1:0] BASE_STUCK = 20'h00040;
+  localparam logic [APB_ADDR_W-1:0] BASE_CAL_EMPTY = 20'h00050;
+  localparam logic [APB_ADDR_W-1:0] BASE_ERR_CNT = 20'h00100;
+  localparam logic [APB_ADDR_W-1:0] BASE_CAL_OFS = 20'h00400;
+  localparam logic [APB_ADDR_W-1:0] BASE_CAL_HIST = 20'h10000;
+
+  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h44454F43;
+
+  localparam int ERR_FIELDS = 6;
+  localparam int FIELD_W = 3;
+  localparam int LINE_IDX_W = 5;
+  localparam int MAX_LATENCY = build_max_latency(BUILD);
+  localparam int MAX_WINDOW = 4;
+  localparam logic [OFFSET_W-1:0] OFFSET_RESET = OFFSET_W'(32);
+
+  typedef enum logic [2:0] {
+    ERR_MERGED   = 3'd0,
+    ERR_PARITY   = 3'd1,
+    ERR_OVERFLOW = 3'd2,
+    ERR_STUCK    = 3'd3,
+    ERR_LATE     = 3'd4,
+    ERR_LOST     = 3'd5
+  } err_field_e;
+
+  typedef enum logic [3:0] {
+    REG_NONE,
+    REG_ENGINE,
+    REG_ID,
+    REG_BUILD,
+    REG_MODE,
+    REG_BC_RST,
+    REG_TRG_CFG,
+    REG_ASM_CFG,
+    REG_EXT_CFG,
+    REG_STUCK,
+    REG_ERR_CNT,
+    REG_CAL_OFS
+  } reg_e;
+
+  // field positions
+  localparam int MODE_PENDING_BIT = 8;
+  localparam int TRG_WINDOW_LSB = 16;
+  localparam int ASM_SPREAD_LSB = 4;
+  localparam int ASM_MERGE_LSB = 8;
+  localparam int EXT_STUCK_LSB = 16;
+
+  localparam logic [APB_DATA_W-1:0] BUILD_VALUE = {
+    16'(build_ring_depth(BUILD)),
+    8'(build_out_width(BUILD)),
+    4'(NUM_SECTORS),
+    3'b000,
+    (BUILD == BUILD_SMALL)
+  };
+
+  // ---------------------------------------------------------------------------
+  // Access capture
+  // ---------------------------------------------------------------------------
+  // The access phase is taken once and answered three cycles later. A setup
+  // phase that began in reset is answered like any other.
+  logic                  busy_r;
+  logic                  req_valid_r;
+  logic                  req_write_r;
+  logic [APB_ADDR_W-1:0] req_addr_r;
+  logic [APB_DATA_W-1:0] req_wdata_r;
+  logic                  capture;
+  logic                  respond;
+
+  assign capture = i_psel && i_penable && !busy_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r      <= 1'b0;
+      req_valid_r <= 1'b0;
+    end else begin
+      busy_r      <= (busy_r && !respond) || capture;
+      req_valid_r <= capture;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (capture) begin
+      req_write_r <= i_pwrite;
+      req_addr_r  <= i_paddr;
+      req_wdata_r <= i_pwdata;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Address decode
+  // ---------------------------------------------------------------------------
+  reg_e                  decode_reg;
+  logic [  SECTOR_W-1:0] decode_sector;
+  logic [LINE_IDX_W-1:0] decode_index;
+  logic                  sector_in_build;
+  logic [           2:0] addr_sector_wide;
+
+  always_comb begin
+    decode_reg       = REG_NONE;
+    decode_sector    = '0;
+    decode_index     = '0;
+    addr_sector_wide = '0;
+
+    if (req_addr_r[1:0] != 2'b00) begin
+      decode_reg = REG_NONE;
+    end else if (req_addr_r >= BASE_CAL_HIST) begin
+      // CAL_HIST: 4 sectors of 0x4000 bytes, up to 0x1FFFF
+      addr_sector_wide = {1'b0, req_addr_r[15:14]};
+      if (req_addr_r[APB_ADDR_W-1:16] == 4'h1) decode_reg = REG_ENGINE;
+    end else if ((req_addr_r & ~20'h001FF) == BASE_CAL_OFS) begin
+      addr_sector_wide = {1'b0, req_addr_r[8:7]};
+      decode_index     = req_addr_r[6:2];
+      if (req_addr_r[6:2] < LINE_IDX_W'(NUM_LINES)) decode_reg = REG_CAL_OFS;
+    end else if ((req_addr_r & ~20'h000FF) == BASE_ERR_CNT) begin
+      addr_sector_wide = req_addr_r[7:5];
+      decode_index     = LINE_IDX_W'(req_addr_r[4:2]);
+      if (req_addr_r[4:2] < FIELD_W'(ERR_FIELDS)) decode_reg = REG_ERR_CNT;
+    end else if ((req_addr_r & ~20'h0000F) == BASE_CAL_RANGE) begin
+      addr_sector_wide = {1'b0, req_addr_r[3:2]};
+      decode_reg       = REG_ENGINE;
+    end else if ((req_addr_r & ~20'h0000F) == BASE_STUCK) begin
+      addr_sector_wide = {1'b0, req_addr_r[3:2]};
+      decode_reg       = REG_STUCK;
+    end else if ((req_addr_r & ~20'h0000F) == BASE_CAL_EMPTY) begin
+      addr_sector_wide = {1'b0, req_addr_r[3:2]};
+      decode_reg       = REG_ENGINE;
+    end else begin
+      unique case (req_addr_r)
+        ADDR_ID:       decode_reg = REG_ID;
+        ADDR_BUILD:    decode_reg = REG_BUILD;
+        ADDR_MODE:     decode_reg = REG_MODE;
+        ADDR_BC_RST:   decode_reg = REG_BC_RST;
+        ADDR_TRG_CFG:  decode_reg = REG_TRG_CFG;
+        ADDR_ASM_CFG:  decode_reg = REG_ASM_CFG;
+        ADDR_EXT_CFG:  decode_reg = REG_EXT_CFG;
+        ADDR_INJ_CFG:  decode_reg = REG_ENGINE;
+        ADDR_INJ_CTRL: decode_reg = REG_ENGINE;
+        ADDR_INJ_STAT: decode_reg = REG_ENGINE;
+        ADDR_CAL_CTRL: decode_reg = REG_ENGINE;
+        ADDR_CAL_STAT: decode_reg = REG_ENGINE;
+        default:       decode_reg = REG_NONE;
+      endcase
+    end
+
+    // sector blocks beyond the build are unmapped
+    sector_in_build = (addr_sector_wide < 3'(NUM_SECTORS));
+    decode_sector   = SECTOR_W'(addr_sector_wide);
+    if (!sector_in_build) decode_reg = REG_NONE;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+  logic     [    LATENCY_W-1:0]                                latency_r;
+  logic     [     WINDOW_W-1:0]                                window_r;
+  logic     [ ASM_WINDOW_W-1:0]                                asm_window_r;
+  logic     [ ASM_WINDOW_W-1:0]                                spread_r;
+  logic     [ MERGE_DIST_W-1:0]                                merge_dist_r;
+  logic     [  MIN_WIDTH_W-1:0]                                min_width_r;
+  logic     [STUCK_LIMIT_W-1:0]                                stuck_limit_r;
+  offsets_t [  NUM_SECTORS-1:0]                                offsets_r;
+  logic     [  NUM_SECTORS-1:0][ERR_FIELDS-1:0][COUNTER_W-1:0] count;
+
+  // ---------------------------------------------------------------------------
+  // First read stage, one mux per register group
+  // ---------------------------------------------------------------------------
+  logic     [   APB_DATA_W-1:0]                                small_data;
+  logic     [   APB_DATA_W-1:0]                                err_data;
+  logic     [     OFFSET_W-1:0]                                offset_data;
+  mode_e                                                       mode_shown;
+
+  assign mode_shown = i_mode.pending ? i_mode.nxt : i_mode.cur;
+
+  always_comb begin
+    small_data = '0;
+    unique case (decode_reg)
+      REG_ID:    small_data = ID_VALUE;
+      REG_BUILD: small_data = BUILD_VALUE;
+      REG_MODE: begin
+        small_data[1:0]              = mode_shown;
+        small_data[MODE_PENDING_BIT] = i_mode.pending;
+      end
+      REG_TRG_CFG: begin
+        small_data[LATENCY_W-1:0]            = latency_r;
+        small_data[TRG_WINDOW_LSB+:WINDOW_W] = window_r;
+      end
+      REG_ASM_CFG: begin
+        small_data[ASM_WINDOW_W-1:0]             = asm_window_r;
+        small_data[ASM_SPREAD_LSB+:ASM_WINDOW_W] = spread_r;
+        small_data[ASM_MERGE_LSB+:MERGE_DIST_W]  = merge_dist_r;
+      end
+      REG_EXT_CFG: begin
+        small_data[MIN_WIDTH_W-1:0]              = min_width_r;
+        small_data[EXT_STUCK_LSB+:STUCK_LIMIT_W] = stuck_limit_r;
+      end
+      REG_STUCK: begin
+        for (int s = 0; s < NUM_SECTORS; s++) begin
+          if (decode_sector == SECTOR_W'(s)) small_data[NUM_LINES-1:0] = i_stuck[s];
+        end
+      end
+      default:   small_data = '0;
+    endcase
+  end
+
+  always_comb begin
+    err_data    = '0;
+    offset_data = '0;
+    for (int s = 0; s < NUM_SECTORS; s++) begin
+      for (int field = 0; field < ERR_FIELDS; field++) begin
+        if ((decode_sector == SECTOR_W'(s)) && (decode_index == LINE_IDX_W'(field))) begin
+          err_data = count[s][field];
+        end
+      end
+      for (int line = 0; line < NUM_LINES; line++) begin
+        if ((decode_sector == SECTOR_W'(s)) && (decode_index == LINE_IDX_W'(line))) begin
+          offset_data = offsets_r[s][line];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Second stage, group select and refusals
+  // ---------------------------------------------------------------------------
+  logic                  stage_valid_r;
+  logic                  stage_write_r;
+  reg_e                  stage_reg_r;
+  logic [  SECTOR_W-1:0] stage_sector_r;
+  logic [LINE_IDX_W-1:0] stage_index_r;
+  logic [APB_DATA_W-1:0] stage_wdata_r;
+  logic [APB_DATA_W-1:0] stage_small_r;
+  logic [APB_DATA_W-1:0] stage_err_r;
+  logic [  OFFSET_W-1:0] stage_offset_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_valid_r <= 1'b0;
+    end else begin
+      stage_valid_r <= req_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (req_valid_r) begin
+      stage_write_r  <= req_write_r;
+      stage_reg_r    <= decode_reg;
+      stage_sector_r <= decode_sector;
+      stage_index_r  <= decode_index;
+      stage_wdata_r  <= req_wdata_r;
+      stage_small_r  <= small_data;
+      stage_err_r    <= err_data;
+      stage_offset_r <= offset_data;
+    end
+  end
+
+  logic [APB_DATA_W-1:0] read_data;
+  logic                  refuse;
+  logic [ LATENCY_W-1:0] wr_latency;
+  logic [  WINDOW_W-1:0] wr_window;
+  logic [           1:0] wr_mode;
+
+  assign wr_latency = stage_wdata_r[LATENCY_W-1:0];
+  assign wr_window  = stage_wdata_r[TRG_WINDOW_LSB+:WINDOW_W];
+  assign wr_mode    = stage_wdata_r[1:0];
+
+  always_comb begin
+    unique case (stage_reg_r)
+      REG_ERR_CNT: read_data = stage_err_r;
+      REG_CAL_OFS: read_data = APB_DATA_W'(stage_offset_r);
+      default:     read_data = stage_small_r;
+    endcase
+  end
+
+  // Only this unit sets a pending mode change and one access runs at a time,
+  // so pending seen here cannot rise before the response.
+  always_comb begin
+    refuse = 1'b0;
+    unique case (stage_reg_r)
+      REG_NONE, REG_ENGINE: refuse = 1'b1;
+      REG_MODE: begin
+        if (stage_write_r) begin
+          if (i_mode.pending) refuse = 1'b1;
+          if (wr_mode == 2'd3) refuse = 1'b1;
+          // triggered mode not built yet
+          if (wr_mode == MODE_TRIGGERED) refuse = 1'b1;
+        end
+      end
+      REG_TRG_CFG: begin
+        if (stage_write_r) begin
+          if ((wr_latency == '0) || (wr_latency > LATENCY_W'(MAX_LATENCY))) refuse = 1'b1;
+          if ((wr_window == '0) || (wr_window > WINDOW_W'(MAX_WINDOW))) refuse = 1'b1;
+        end
+      end
+      default: refuse = 1'b0;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Response
+  // ---------------------------------------------------------------------------
+  logic                  ready_r;
+  logic                  error_r;
+  logic [APB_DATA_W-1:0] rdata_r;
+  logic                  resp_write_r;
+  reg_e                  resp_reg_r;
+  logic [  SECTOR_W-1:0] resp_sector_r;
+  logic [LINE_IDX_W-1:0] resp_index_r;
+  logic [APB_DATA_W-1:0] resp_wdata_r;
+  logic                  write_fire;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_r      <= 1'b0;
+      error_r      <= 1'b0;
+      resp_write_r <= 1'b0;
+      resp_reg_r   <= REG_NONE;
+    end else begin
+      ready_r      <= stage_valid_r;
+      error_r      <= stage_valid_r && refuse;
+      resp_write_r <= stage_valid_r && stage_write_r;
+      resp_reg_r   <= stage_reg_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (stage_valid_r) begin
+      rdata_r       <= (stage_write_r || refuse) ? '0 : read_data;
+      resp_sector_r <= stage_sector_r;
+      resp_index_r  <= stage_index_r;
+      resp_wdata_r  <= stage_wdata_r;
+    end
+  end
+
+  assign respond         = ready_r;
+  assign write_fire      = ready_r && resp_write_r && !error_r;
+
+  // gated so that the first cycle of a reset already shows no response
+  assign o_pready        = ready_r && i_rst_n;
+  assign o_pslverr       = error_r && i_rst_n;
+  assign o_prdata        = rdata_r;
+
+  // ---------------------------------------------------------------------------
+  // Write effects, in the response cycle
+  // ---------------------------------------------------------------------------
+  assign o_bc_rst        = write_fire && (resp_reg_r == REG_BC_RST);
+  assign o_mode_wr_valid = write_fire && (resp_reg_r == REG_MODE);
+  assign o_mode_wr       = mode_e'(resp_wdata_r[1:0]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      latency_r     <= LATENCY_W'(100);
+      window_r      <= WINDOW_W'(1);
+      asm_window_r  <= ASM_WINDOW_W'(12);
+      spread_r      <= ASM_WINDOW_W'(4);
+      merge_dist_r  <= MERGE_DIST_W'(32);
+      min_width_r   <= MIN_WIDTH_W'(4);
+      stuck_limit_r <= STUCK_LIMIT_W'(960);
+    end else if (write_fire) begin
+      unique case (resp_reg_r)
+        REG_TRG_CFG: begin
+          latency_r <= resp_wdata_r[LATENCY_W-1:0];
+          window_r  <= resp_wdata_r[TRG_WINDOW_LSB+:WINDOW_W];
+        end
+        REG_ASM_CFG: begin
+          asm_window_r <= resp_wdata_r[ASM_WINDOW_W-1:0];
+          spread_r     <= resp_wdata_r[ASM_SPREAD_LSB+:ASM_WINDOW_W];
+          merge_dist_r <= resp_wdata_r[ASM_MERGE_LSB+:MERGE_DIST_W];
+        end
+        REG_EXT_CFG: begin
+          min_width_r   <= resp_wdata_r[MIN_WIDTH_W-1:0];
+          stuck_limit_r <= resp_wdata_r[EXT_STUCK_LSB+:STUCK_LIMIT_W];
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  always_comb begin
+    o_cfg.min_width   = min_width_r;
+    o_cfg.stuck_limit = stuck_limit_r;
+    o_cfg.asm_window  = asm_window_r;
+    o_cfg.spread      = spread_r;
+    o_cfg.merge_dist  = merge_dist_r;
+    o_cfg.latency     = latency_r;
+    o_cfg.window      = window_r;
+  end
+
+  // deskew offsets
+  for (genvar s = 0; s < NUM_SECTORS; s++) begin : g_offsets
+    for (genvar line = 0; line < NUM_LINES; line++) begin : g_line
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          offsets_r[s][line] <= OFFSET_RESET;
+        end else if (write_fire && (resp_reg_r == REG_CAL_OFS) &&
+                     (resp_sector_r == SECTOR_W'(s)) && (resp_index_r == LINE_IDX_W'(line))) begin
+          offsets_r[s][line] <= resp_wdata_r[OFFSET_W-1:0];
+        end
+      end
+    end
+  end
+
+  assign o_offsets = offsets_r;
+
+  // ---------------------------------------------------------------------------
+  // Error counters
+  // ---------------------------------------------------------------------------
+  // A write clears the counter and the step of the same cycle still counts.
+  function automatic logic [COUNTER_W-1:0] count_step(logic [COUNTER_W-1:0] value,
+                                                      logic [INC_W-1:0] step, logic clear);
+    logic [COUNTER_W:0] sum;
+    sum = {1'b0, (clear ? '0 : value)} + (COUNTER_W + 1)'(step);
+    return sum[COUNTER_W] ? '1 : sum[COUNTER_W-1:0];
+  endfunction
+
+  function automatic logic [INC_W-1:0] field_step(err_inc_t inc, int field);
+    case (field)
+      int'(ERR_MERGED):   return inc.merged;
+      int'(ERR_PARITY):   return inc.parity;
+      int'(ERR_OVERFLOW): return inc.overflow;
+      int'(ERR_STUCK):    return inc.stuck;
+      int'(ERR_LOST):     return inc.lost;
+      default:            return '0;
+    endcase
+  endfunction
+
+  logic                 err_clear;
+  logic [COUNTER_W-1:0] late_count_r;
+
+  assign err_clear = write_fire && (resp_reg_r == REG_ERR_CNT);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      late_count_r <= '0;
+    end else begin
+      late_count_r <= count_step(late_count_r, i_late_inc,
+                                 err_clear && (resp_index_r == LINE_IDX_W'(ERR_LATE)));
+    end
+  end
+
+  for (genvar s = 0; s < NUM_SECTORS; s++) begin : g_counters
+    for (genvar field = 0; field < ERR_FIELDS; field++) begin : g_field
+      if (field == int'(ERR_LATE)) begin : g_late
+        assign count[s][field] = late_count_r;
+      end else begin : g_own
+        logic [COUNTER_W-1:0] count_r;
+        logic                 clear;
+
+        assign clear = err_clear && (resp_sector_r == SECTOR_W'(s)) &&
+            (resp_index_r == LINE_IDX_W'(field));
+
+        always_ff @(posedge i_clk) begin
+          if (!i_rst_n) begin
+            count_r <= '0;
+          end else begin
+            count_r <= count_step(count_r, field_step(i_err_inc[s], field), clear);
+          end
+        end
+
+        assign count[s][field] = count_r;
+      end
+    end
+  end
+
+  logic unused_signals;
+  assign unused_signals = ^{i_mode.c0, resp_wdata_r};
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_pready_in_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |-> (i_psel && i_penable));
+
+  a_one_response :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |=> !o_pready);
+
+  a_wait_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_psel && i_penable && !busy_r) |-> !o_pready);
+
+  a_pslverr_with_pready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> o_pready);
+
+  a_strobes_with_pready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_bc_rst || o_mode_wr_valid) |-> (o_pready && !o_pslverr && i_pwrite));
+
+  a_no_write_while_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_mode_wr_valid |-> (!i_mode.pending && (o_mode_wr != 2'd3)));
+
+  a_pready_low_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_pready);
+
+  a_cfg_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (latency_r >= LATENCY_W'(1)) && (latency_r <= LATENCY_W'(MAX_LATENCY)) &&
+    (window_r >= WINDOW_W'(1)) && (window_r <= WINDOW_W'(MAX_WINDOW)));
+
+  a_late_no_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (late_count_r == '1) |=> ((late_count_r == '1) || $past(
+      err_clear
+  )));
+
+  for (genvar s = 0; s < NUM_SECTORS; s++) begin : g_count_checks
+    for (genvar field = 0; field < ERR_FIELDS; field++) begin : g_field_checks
+      a_no_wrap :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (count[s][field] == '1) |=> ((count[s][field] == '1) || $past(
+          err_clear
+      )));
+    end
+  end
+`endif
+
+endmodule
