@@ -54,7 +54,9 @@ module dmp_eoc
   now_t                                  now;
   logic                                  xing_first;
   logic                                  marker_valid;
+  logic                                  offsets_take;
   logic                                  offsets_apply;
+  offsets_t [NUM_SECTORS-1:0]            offsets_snap_r;
   seq_t                                  walk_seq;
 
   logic [NUM_SECTORS-1:0][NUM_LINES-1:0] stuck;
@@ -95,6 +97,7 @@ module dmp_eoc
     .o_now          (now),
     .o_xing_first   (xing_first),
     .o_marker_valid (marker_valid),
+    .o_offsets_take (offsets_take),
     .o_apply        (offsets_apply),
     .o_mode         (mode)
   );
@@ -115,6 +118,11 @@ module dmp_eoc
     .o_rd_valid   (xtab_rd_data_valid),
     .o_rd_data    (xtab_rd_data)
   );
+
+  // offsets as they stood at the crossing start
+  always_ff @(posedge i_clk) begin
+    if (offsets_take) offsets_snap_r <= offsets;
+  end
 
   // ---------------------------------------------------------------------------
   // Capture chain, one per sector
@@ -152,7 +160,7 @@ module dmp_eoc
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_apply    (offsets_apply),
-      .i_offsets  (offsets[s]),
+      .i_offsets  (offsets_snap_r[s]),
       .i_edges    (ext_edges),
       .i_stamp    (ext_stamp),
       .i_marker   (ext_marker),

@@ -19,6 +19,7 @@ module dmp_timebase
   output now_t        o_now,
   output logic        o_xing_first,
   output logic        o_marker_valid,
+  output logic        o_offsets_take,
   output logic        o_apply,
   output mode_bcast_t o_mode
 );
@@ -69,11 +70,15 @@ module dmp_timebase
   // least four cycles. Two markers closer than that could swap in deskew if
   // the reference offset changed between them. The pulse is delayed by the
   // extractor latency, so the new offsets act from the crossing start on.
+  // The offsets are sampled at the crossing start, so a write that lands
+  // while the pulse is in flight waits for the next crossing.
   logic [EXTRACT_LATENCY-2:0] apply_pipe_r;
+
+  assign o_offsets_take = (now_r.cycle == '0) && apply_ok_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) apply_pipe_r <= '0;
-    else apply_pipe_r <= {apply_pipe_r[EXTRACT_LATENCY-3:0], (now_r.cycle == '0) && apply_ok_r};
+    else apply_pipe_r <= {apply_pipe_r[EXTRACT_LATENCY-3:0], o_offsets_take};
   end
 
   assign o_apply = apply_pipe_r[EXTRACT_LATENCY-2];
