@@ -979,7 +979,7 @@ package dmp_model_pkg;
       r = e.records[e.words[i].record];
 
       // a guard-tolerant merged bit is settled by the word seen
-      if (r.merged_dc && r.merged_count == 1) begin
+      if (e.final_epoch && r.merged_dc && r.merged_count == 1) begin
         if (!w.word[0]) merged_fixed_hi++;
         else if (!r.parity && !r.stuck && !r.stuck_dc) merged_fixed_lo++;
       end
