@@ -253,6 +253,19 @@ package dmp_pkg;
   } read_desc_t;
 
   // ---------------------------------------------------------------------------
+  // Trigger jobs
+  // ---------------------------------------------------------------------------
+  localparam int TRIG_QUEUE_DEPTH = 16;
+
+  typedef struct packed {
+    xing_t                first;
+    logic [WIN_IDX_W-1:0] last_idx;
+    logic [TRIG_ID_W-1:0] id;
+    bcid_t                bcid;
+    logic                 timeout;
+  } trig_job_t;
+
+  // ---------------------------------------------------------------------------
   // Configuration and counters
   // ---------------------------------------------------------------------------
   localparam int STUCK_LIMIT_W = 16;
