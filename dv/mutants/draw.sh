@@ -1,0 +1,353 @@
+#!/usr/bin/env bash
+# =============================================================================
+# draw.sh : draw mutant lines and their faults
+# =============================================================================
+#
+# Usage: dv/mutants/draw.sh [-s SEED] [-o TABLE]
+#
+# The draw depends only on the seed and the RTL, so running it again on the
+# same commit gives the same table. An existing table is never overwritten,
+# because rows leave it only when they no longer build or their line is gone.
+set -euo pipefail
+
+cd "$(dirname "$0")/../.."
+
+seed=dampier-eoc-mutants-1
+table=dv/mutants/mutants.tsv
+per_class=15
+total=$((2 * per_class))
+
+while getopts "s:o:" option; do
+  case $option in
+    s) seed=$OPTARG ;;
+    o) table=$OPTARG ;;
+    *) echo "usage: $0 [-s SEED] [-o TABLE]" >&2; exit 2 ;;
+  esac
+done
+
+if [[ -e $table ]]; then
+  echo "error: $table exists, later draws only add rows to it" >&2
+  exit 1
+fi
+
+units=(edge_extractor deskew word_assembler asm_lost latency_buffer slot_store
+       event_builder regfile timebase fifo ram_sp)
+
+work=$(mktemp -d)
+trap 'rm -rf "$work"' EXIT
+
+# Key stream for shuf, one per purpose, so that each draw stands on its own
+random_source() {
+  openssl enc -aes-256-ctr -md sha256 -nosalt -pass "pass:$seed:$1" < /dev/zero 2> /dev/null
+}
+
+# -----------------------------------------------------------------------------
+# Operators
+# -----------------------------------------------------------------------------
+# list: candidate lines in, "unit file line class operators text" out, kept
+#       only where an operator applies
+# quota: per unit counts in, "unit class count" out
+# apply OPERATOR: line in, mutated line out
+cat > "$work/operators.py" << 'EOF'
+import re, sys
+
+OPERATORS = ["eq", "ne", "lt", "le", "gt", "ge", "and", "or", "not", "add", "sub",
+             "one", "zero", "const", "if", "bor", "xor"]
+CONTROL_NAMES = re.compile(r"valid|ready|pop|push|ptr|count|state|pending|full|empty|"
+                           r"first|evict|drop|mode|free|live|wm", re.I)
+
+def split(line):
+    """Code and trailing comment of a line."""
+    at = line.find("//")
+    return (line, "") if at < 0 else (line[:at], line[at:])
+
+def scan(code):
+    """Yield (position, paren depth) for every character outside brackets."""
+    paren = bracket = 0
+    for i, c in enumerate(code):
+        if c == "[":
+            bracket += 1
+        elif c == "]":
+            bracket -= 1
+        elif c == "(":
+            paren += 1
+        elif c == ")":
+            paren -= 1
+        if bracket <= 0 and c not in "[]":
+            yield i, paren
+
+def assignment_at(code):
+    """Position of the assignment operator at depth 0, or -1."""
+    for i, depth in scan(code):
+        if depth != 0:
+            continue
+        prev = code[i - 1] if i else " "
+        nxt = code[i + 1] if i + 1 < len(code) else " "
+        if code[i] == "=" and prev not in "=!<>" and nxt != "=":
+            return i - 1 if prev in "|&^+-*/" else i
+        if code[i] == "<" and nxt == "=" and prev != "<":
+            return i
+    return -1
+
+def find(code, op):
+    """Start and end of the first match of an operator, or None."""
+    assign = assignment_at(code)
+    for i, depth in scan(code):
+        c = code[i]
+        prev = code[i - 1] if i else " "
+        nxt = code[i + 1:i + 2] or " "
+        nxt2 = code[i + 2:i + 3] or " "
+        if op == "eq" and code.startswith("==", i) and prev not in "=!<>" and nxt2 != "=":
+            return i, i + 2
+        if op == "ne" and code.startswith("!=", i) and nxt2 != "=":
+            return i, i + 2
+        if op == "lt" and c == "<" and prev != "<" and nxt not in "<=":
+            return i, i + 1
+        if op == "le" and code.startswith("<=", i) and prev != "<" and i != assign:
+            return i, i + 2
+        if op == "gt" and c == ">" and prev not in "-=>" and nxt not in ">=":
+            return i, i + 1
+        if op == "ge" and code.startswith(">=", i) and prev != ">":
+            return i, i + 2
+        if op == "and" and code.startswith("&&", i):
+            return i, i + 2
+        if op == "or" and code.startswith("||", i):
+            return i, i + 2
+        if op == "not" and c == "!" and nxt != "=":
+            return i, i + 1
+        if op == "add" and c == "+" and prev != "+" and nxt not in "+:=":
+            return i, i + 1
+        if op == "sub" and c == "-" and prev != "-" and nxt not in "-:=>":
+            return i, i + 1
+        if op in ("one", "zero"):
+            literal = "1'b1" if op == "one" else "1'b0"
+            if code.startswith(literal, i) and not re.match(r"[\w']", prev):
+                return i, i + 4
+        if op == "const" and c.isdigit() and not re.match(r"[\w'.$]", prev):
+            match = re.match(r"\d+(?![\w'{.])", code[i:])
+            if match:
+                return i, i + match.end()
+        if op == "if" and re.match(r"if\s*\(", code[i:]) and not re.match(r"\w", prev):
+            open_at = code.index("(", i)
+            level = 0
+            for j in range(open_at, len(code)):
+                level += {"(": 1, ")": -1}.get(code[j], 0)
+                if level == 0:
+                    return i, j + 1
+            return None
+        if op == "bor" and c == "|" and prev != "|" and nxt not in "|=-":
+            return i, i + 1
+        if op == "xor" and c == "^" and prev != "~" and nxt not in "~=":
+            return i, i + 1
+    return None
+
+def apply(line, op):
+    code, comment = split(line)
+    start, end = find(code, op)
+    old = code[start:end]
+    if op == "if":
+        cond = old[old.index("(") + 1:-1]
+        new = old[:old.index("(")] + "(!(" + cond + "))"
+    elif op == "const":
+        new = str(int(old) + 1)
+    else:
+        new = {"eq": "!=", "ne": "==", "lt": "<=", "le": "<", "gt": ">=", "ge": ">",
+               "and": "||", "or": "&&", "not": "", "add": "-", "sub": "+",
+               "one": "1'b0", "zero": "1'b1", "bor": "&", "xor": "~^"}[op]
+    return code[:start] + new + code[end:] + comment
+
+def classify(code, case_item):
+    if case_item or re.search(r"(^|\W)(if|else)(\W|$)", code):
+        return "control"
+    assign = assignment_at(code)
+    if assign >= 0 and CONTROL_NAMES.search(code[:assign]):
+        return "control"
+    return "datapath"
+
+def list_candidates():
+    for row in sys.stdin:
+        path, number, case_item, text = row.rstrip("\n").split("\t", 3)
+        code, _ = split(text)
+        ops = [op for op in OPERATORS if find(code, op)]
+        if ops:
+            unit = re.sub(r"^dmp_|\.sv$", "", path.split("/")[-1])
+            print("\t".join([unit, path, number, classify(code, case_item == "1"),
+                             ",".join(ops), text]))
+
+def quota(total, per_class):
+    rows = [line.split() for line in sys.stdin]
+    units = [r[0] for r in rows]
+    control = {r[0]: int(r[1]) for r in rows}
+    datapath = {r[0]: int(r[2]) for r in rows}
+    size = {u: control[u] + datapath[u] for u in units}
+    whole = sum(size.values())
+
+    # share of the total per unit, at least one each
+    ideal = {u: total * size[u] / whole for u in units}
+    share = {u: max(1, int(ideal[u])) for u in units}
+    while sum(share.values()) < total:
+        share[max(units, key=lambda u: ideal[u] - share[u])] += 1
+    while sum(share.values()) > total:
+        share[min((u for u in units if share[u] > 1), key=lambda u: ideal[u] - share[u])] -= 1
+
+    # control part of each share, per_class in all
+    ideal_control = {u: share[u] * control[u] / size[u] for u in units}
+    low = {u: max(0, share[u] - datapath[u]) for u in units}
+    high = {u: min(share[u], control[u]) for u in units}
+    part = {u: min(high[u], max(low[u], int(ideal_control[u]))) for u in units}
+    while sum(part.values()) < per_class:
+        part[max((u for u in units if part[u] < high[u]),
+                 key=lambda u: ideal_control[u] - part[u])] += 1
+    while sum(part.values()) > per_class:
+        part[min((u for u in units if part[u] > low[u]),
+                 key=lambda u: ideal_control[u] - part[u])] -= 1
+    for u in units:
+        print(u, "control", part[u])
+        print(u, "datapath", share[u] - part[u])
+
+if sys.argv[1] == "list":
+    list_candidates()
+elif sys.argv[1] == "quota":
+    quota(int(sys.argv[2]), int(sys.argv[3]))
+else:
+    sys.stdout.write(apply(sys.stdin.read().rstrip("\n"), sys.argv[2]) + "\n")
+EOF
+
+operators() {
+  python3 "$work/operators.py" "$@"
+}
+
+# -----------------------------------------------------------------------------
+# Candidate lines
+# -----------------------------------------------------------------------------
+# Logic lines only: no comments, port lists, declarations, parameter
+# overrides, generate conditions, elaboration messages, assertion blocks or
+# the XOR sinks that keep lint quiet about unused bits.
+for unit in "${units[@]}"; do
+  awk -v OFS='\t' '
+    FNR == 1 { header = 0; skip = 0; in_case = 0; sink = 0 }
+    {
+      code = $0
+      sub(/\/\/.*/, "", code)
+      gsub(/^[ \t]+|[ \t]+$/, "", code)
+      text = $0
+      gsub(/^[ \t]+|[ \t]+$/, "", text)
+    }
+    /^`ifndef SYNTHESIS/          { skip = 1; next }
+    skip && /^`endif/             { skip = 0; next }
+    skip || code == ""            { next }
+    code ~ /^module[ \t]/         { header = 1 }
+    header                        { if (code ~ /^\)[ \t]*;/) header = 0; next }
+    code ~ /(^|[^a-z_])case[xz]?[ \t]*\(/ { in_case++ }
+    code ~ /^endcase/             { in_case--; next }
+    code ~ /^(import|parameter|localparam|input|output|inout|logic|wire|reg|bit|int|integer|typedef|function|endfunction|task|endtask|genvar|`)([ \t;]|$)/ { next }
+    code ~ /^\.[A-Z][A-Z0-9_]*[ \t]*\(/ { next }
+    code ~ /begin[ \t]*:[ \t]*g_/      { next }
+    code ~ /"|\$(error|fatal|warning|info|display)/ { next }
+    code ~ /^assign unused_/      { sink = (code !~ /;/); next }
+    sink                          { if (code ~ /;/) sink = 0; next }
+    {
+      item = (in_case > 0 && code ~ /^(default|[A-Za-z0-9_'"'"'., ]+)[ \t]*:[^:]/) ? 1 : 0
+      print FILENAME, FNR, item, text
+    }
+  ' "rtl/dmp_$unit.sv"
+done | operators list > "$work/candidates.tsv"
+
+# -----------------------------------------------------------------------------
+# Shares per unit and class
+# -----------------------------------------------------------------------------
+for unit in "${units[@]}"; do
+  printf '%s %d %d\n' "$unit" \
+    "$(awk -F'\t' -v u="$unit" '$1 == u && $4 == "control"' "$work/candidates.tsv" | wc -l)" \
+    "$(awk -F'\t' -v u="$unit" '$1 == u && $4 == "datapath"' "$work/candidates.tsv" | wc -l)"
+done > "$work/counts"
+operators quota "$total" "$per_class" < "$work/counts" > "$work/quota"
+
+echo "candidate lines (unit control datapath):"
+sed 's/^/  /' "$work/counts"
+
+# -----------------------------------------------------------------------------
+# Catching test
+# -----------------------------------------------------------------------------
+catching_test() {
+  local unit=$1 text=$2
+
+  # reset values, seen only by the test that resets under traffic
+  case $text in
+    "need_r  <= MAX_WIDTH'(1);") echo top:large:reset; return ;;
+  esac
+
+  # The flop array is used by the small build only, and the unit tests
+  # build the large one.
+  case $unit in
+    word_assembler | asm_lost)          echo unit:word_assembler; return ;;
+    latency_buffer | slot_store | fifo) echo unit:latency_buffer; return ;;
+    ram_sp)                             echo top:small:random; return ;;
+  esac
+
+  # offsets reloaded while words arrive, and rules no directed test aims at
+  case $unit:$text in
+    timebase:*offsets* | timebase:*apply* | deskew:guard_count*) echo top:large:reset; return ;;
+    deskew:*guard* | edge_extractor:*limit*)                     echo top:large:random; return ;;
+  esac
+
+  case $text in
+    *bc_rst*)                      echo top:large:bc_reset ;;
+    *mode*)                        echo top:large:mode ;;
+    *evict* | *drop* | *overflow*) echo top:large:stall ;;
+    *offset* | *skew*)             echo top:large:straddle ;;
+    *)
+      case $unit in
+        edge_extractor) echo top:large:fine_time ;;
+        deskew)         echo top:large:straddle ;;
+        *)              echo top:large:random ;;
+      esac
+      ;;
+  esac
+}
+
+# -----------------------------------------------------------------------------
+# Draw
+# -----------------------------------------------------------------------------
+# Lines come in shuffled order per unit and class. A line whose text is not
+# unique in its file, or whose fault leaves it unchanged, is skipped and the
+# next one is taken in its place.
+printf '%s\n' "# Deliberate test bugs, each applied only to a copy of the RTL and never to the design" \
+  > "$work/table"
+printf 'id\tfile\tline\tunit\tclass\toperator\told\tnew\ttest\n' >> "$work/table"
+
+id=0
+redraws=0
+while read -r unit class count; do
+  [[ $count -gt 0 ]] || continue
+  awk -F'\t' -v u="$unit" -v c="$class" '$1 == u && $4 == c' "$work/candidates.tsv" \
+    | shuf --random-source=<(random_source "lines:$unit:$class") > "$work/pool"
+  taken=0
+  while IFS=$'\t' read -r _ file number _ ops old; do
+    [[ $taken -lt $count ]] || break
+    occurrences=$(grep -oF -- "$old" "$file" | wc -l)
+    if [[ $occurrences -ne 1 ]]; then
+      echo "redraw: $file:$number occurs $occurrences times in its file"
+      redraws=$((redraws + 1))
+      continue
+    fi
+    op=$(tr ',' '\n' <<< "$ops" | shuf -n 1 --random-source=<(random_source "operator:$file:$number"))
+    new=$(operators apply "$op" <<< "$old")
+    if [[ $new == "$old" ]]; then
+      echo "redraw: $file:$number is unchanged by $op"
+      redraws=$((redraws + 1))
+      continue
+    fi
+    id=$((id + 1))
+    taken=$((taken + 1))
+    printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$number" "$unit" "$class" \
+      "$op" "$old" "$new" "$(catching_test "$unit" "$old")" >> "$work/table"
+  done < "$work/pool"
+  if [[ $taken -lt $count ]]; then
+    echo "error: $unit has too few $class lines" >&2
+    exit 1
+  fi
+done < "$work/quota"
+
+cp "$work/table" "$table"
+echo "drew $id mutants with seed $seed, $redraws lines redrawn, into $table"
