@@ -1,0 +1,271 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_tests.py : regression runner for Poppy and Verilator
+# =============================================================================
+"""Runs every test of a test list in Poppy and in Verilator, in parallel."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import signal
+import subprocess
+import sys
+import threading
+import time
+
+BUILDS = ("large", "small", "none")
+PASS_LINE = re.compile(r"^\s*TEST PASSED\s*$", re.MULTILINE)
+ERROR_LINE = re.compile(r"^(%Error|%Fatal|ERROR:|FATAL:|TEST FAILED)", re.MULTILINE)
+SMALL_DEFINE = "DMP_SMALL_BUILD"
+TOP_DUT = "dmp_eoc"
+
+
+# -----------------------------------------------------------------------------
+# Test list
+# -----------------------------------------------------------------------------
+class Test:
+    def __init__(self, name, top, build, files, plusargs, xfail):
+        self.name = name
+        self.top = top
+        self.build = build
+        self.files = files
+        self.plusargs = plusargs
+        self.xfail = xfail
+
+    @property
+    def seed(self):
+        for arg in self.plusargs:
+            if arg.startswith("+seed="):
+                return int(arg.split("=", 1)[1])
+        return 1
+
+    @property
+    def dut(self):
+        # Unit testbenches are named tb_UNIT and test dmp_UNIT.
+        if self.top.startswith("tb_"):
+            return "dmp_" + self.top[3:]
+        return TOP_DUT if self.build != "none" else self.top
+
+    @property
+    def defines(self):
+        return [SMALL_DEFINE] if self.build == "small" else []
+
+
+def read_list(path):
+    tests = []
+    names = set()
+    with open(path, encoding="utf-8") as handle:
+        for number, line in enumerate(handle, 1):
+            words = shlex.split(line, comments=True)
+            if not words:
+                continue
+            where = f"{path}:{number}"
+            xfail = words[-1] == "xfail"
+            if xfail:
+                words = words[:-1]
+            if len(words) < 4:
+                sys.exit(f"{where}: expected name, top, build, file list and plusargs")
+            name, top, build, files = words[:4]
+            plusargs = words[4:]
+            if build not in BUILDS:
+                sys.exit(f"{where}: build '{build}' is not one of {', '.join(BUILDS)}")
+            if not os.path.isfile(files):
+                sys.exit(f"{where}: file list {files} is missing")
+            bad = [arg for arg in plusargs if not arg.startswith("+")]
+            if bad:
+                sys.exit(f"{where}: '{bad[0]}' is not a plusarg")
+            if name in names:
+                sys.exit(f"{where}: test {name} is listed twice")
+            names.add(name)
+            tests.append(Test(name, top, build, files, plusargs, xfail))
+    if not tests:
+        sys.exit(f"{path}: no tests")
+    return tests
+
+
+# -----------------------------------------------------------------------------
+# Commands
+# -----------------------------------------------------------------------------
+def poppy_command(test):
+    command = ["poppy", "sim", "-f", test.files, "--top", test.top, "--seed", str(test.seed),
+               f"--two-state=random:{test.seed}", "--two-state-module", test.dut]
+    command += [f"+define+{name}" for name in test.defines]
+    return command + test.plusargs
+
+
+def verilator_key(test):
+    return f"{test.top}_{test.build}_" + re.sub(r"[^A-Za-z0-9]+", "_", test.files).strip("_")
+
+
+def verilator_build_command(test, folder, jobs):
+    command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
+               "--x-initial", "unique", "--x-assign", "unique",
+               "-f", test.files, "--top-module", test.top,
+               "--Mdir", folder, "-o", "sim", "--build-jobs", str(jobs)]
+    return command + [f"+define+{name}" for name in test.defines]
+
+
+def verilator_run_command(test, folder):
+    return [os.path.join(folder, "sim"), "+verilator+rand+reset+2",
+            f"+verilator+seed+{test.seed}"] + test.plusargs
+
+
+# -----------------------------------------------------------------------------
+# Running
+# -----------------------------------------------------------------------------
+def run(command, log_path, timeout):
+    start = time.monotonic()
+    with open(log_path, "w", encoding="utf-8") as log:
+        log.write("$ " + shlex.join(command) + "\n")
+        log.flush()
+        try:
+            # A group of its own, so that a time-out also ends its children.
+            process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
+                                       start_new_session=True)
+            try:
+                status = process.wait(timeout=timeout)
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                status = None
+        except OSError as error:
+            log.write(f"cannot start: {error}\n")
+            status = -1
+    return status, time.monotonic() - start
+
+
+def judge(status, log_path, timeout):
+    with open(log_path, encoding="utf-8", errors="replace") as log:
+        text = log.read()
+    if status is None:
+        return False, f"time-out after {timeout} s"
+    if status < 0:
+        return False, f"crash (signal {-status})" if status != -1 else "could not start"
+    if status != 0:
+        return False, f"exit status {status}"
+    error = ERROR_LINE.search(text)
+    if error:
+        return False, "error line: " + text[error.start():].splitlines()[0][:60]
+    if not PASS_LINE.search(text):
+        return False, "no TEST PASSED line"
+    return True, ""
+
+
+class Builds:
+    """Compiles each Verilator model once, on first use."""
+
+    def __init__(self, out_dir, timeout, jobs):
+        self.out_dir = out_dir
+        self.timeout = timeout
+        self.jobs = jobs
+        self.lock = threading.Lock()
+        self.events = {}
+        self.results = {}
+
+    def get(self, test):
+        key = verilator_key(test)
+        with self.lock:
+            owner = key not in self.events
+            if owner:
+                self.events[key] = threading.Event()
+            event = self.events[key]
+        folder = os.path.join(self.out_dir, "verilator", key)
+        if owner:
+            os.makedirs(folder, exist_ok=True)
+            log_path = os.path.join(folder, "build.log")
+            status, _ = run(verilator_build_command(test, folder, self.jobs), log_path, self.timeout)
+            ok = status == 0 and os.path.isfile(os.path.join(folder, "sim"))
+            reason = "" if ok else f"build failed, see {log_path}"
+            self.results[key] = (ok, reason)
+            event.set()
+        event.wait()
+        return folder, self.results[key]
+
+
+def run_one(test, simulator, args, builds):
+    log_dir = os.path.join(args.out, "logs")
+    log_path = os.path.join(log_dir, f"{test.name}.{simulator}.log")
+    if simulator == "poppy":
+        status, seconds = run(poppy_command(test), log_path, args.timeout)
+        passed, reason = judge(status, log_path, args.timeout)
+    else:
+        start = time.monotonic()
+        folder, (built, reason) = builds.get(test)
+        if built:
+            status, _ = run(verilator_run_command(test, folder), log_path, args.timeout)
+            passed, reason = judge(status, log_path, args.timeout)
+        else:
+            passed = False
+            with open(log_path, "w", encoding="utf-8") as log:
+                log.write(reason + "\n")
+        seconds = time.monotonic() - start
+    if test.xfail:
+        verdict = "XPASS" if passed else "XFAIL"
+    else:
+        verdict = "PASS" if passed else "FAIL"
+    return test, simulator, verdict, seconds, reason, log_path
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("test_list")
+    parser.add_argument("--out", required=True, help="build folder")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--timeout", type=int, default=600, help="seconds per build or run")
+    parser.add_argument("--only", default="", help="regular expression on test names")
+    args = parser.parse_args()
+
+    tests = read_list(args.test_list)
+    if args.only:
+        tests = [test for test in tests if re.search(args.only, test.name)]
+        if not tests:
+            sys.exit(f"no test matches {args.only}")
+    os.makedirs(os.path.join(args.out, "logs"), exist_ok=True)
+
+    builds = Builds(args.out, args.timeout, max(1, args.jobs // 2))
+    pairs = [(test, simulator) for test in tests for simulator in ("poppy", "verilator")]
+
+    # Verilator builds go first, so that no worker waits on one while others idle.
+    first_of_build = {}
+    for test in tests:
+        first_of_build.setdefault(verilator_key(test), test)
+    leading = [(test, "verilator") for test in first_of_build.values()]
+    queue = leading + [(test, "poppy") for test in tests]
+    queue += [(test, "verilator") for test in tests if (test, "verilator") not in leading]
+
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_one, test, simulator, args, builds) for test, simulator in queue]
+        for future in concurrent.futures.as_completed(futures):
+            result = future.result()
+            results.append(result)
+            test, simulator, verdict, seconds, _, _ = result
+            print(f"{verdict:<6} {test.name} ({simulator}, {seconds:.0f} s)", flush=True)
+
+    # -------------------------------------------------------------------------
+    # Summary
+    # -------------------------------------------------------------------------
+    order = {(test.name, simulator): index for index, (test, simulator) in enumerate(pairs)}
+    results.sort(key=lambda result: order[(result[0].name, result[1])])
+    width = max(len(test.name) for test in tests)
+    print()
+    print(f"{'test':<{width}}  {'simulator':<10} {'result':<6} {'time':>6}  note")
+    print("-" * (width + 40))
+    for test, simulator, verdict, seconds, reason, log_path in results:
+        note = reason if verdict in ("FAIL", "XFAIL") else ""
+        if verdict == "FAIL":
+            note = f"{note} ({log_path})"
+        if verdict == "XPASS":
+            note = "expected to fail: take xfail off the list"
+        print(f"{test.name:<{width}}  {simulator:<10} {verdict:<6} {seconds:>5.0f}s  {note}")
+    counts = {verdict: sum(1 for result in results if result[2] == verdict)
+              for verdict in ("PASS", "FAIL", "XFAIL", "XPASS")}
+    print("-" * (width + 40))
+    print("  ".join(f"{verdict} {count}" for verdict, count in counts.items()))
+    return 1 if counts["FAIL"] else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,36 @@
+# =============================================================================
+# tools.mk : commands of the team's synthesis and simulation tools
+# =============================================================================
+
+SYNTH          := gatesyn
+ASAP7_LIB_DIR  := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+
+# -----------------------------------------------------------------------------
+# Structural check
+# -----------------------------------------------------------------------------
+# The macro models are read as trusted sources and kept as black boxes.
+ELAB_MACROS     = $(foreach model,$(MACRO_MODELS),--ours $(model) --blackbox $(basename $(notdir $(model))))
+
+# $(call elab_check,build,log)
+elab_check = $(SYNTH) lint --top $(TOP) --rules chip --no-latches \
+	-G BUILD=dmp_pkg::$(BUILD_ENUM_$(1)) $(ELAB_MACROS) -f $(RTL_LIST_$(1)) > $(2) 2>&1
+
+# -----------------------------------------------------------------------------
+# Synthesis
+# -----------------------------------------------------------------------------
+# Slow corner, RVT, macros last because the first library sets the units.
+SYNTH_LIBS     := $(sort $(wildcard $(ASAP7_LIB_DIR)/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*))
+SYNTH_MACROS   := $(addprefix $(ASAP7_LIB_DIR)/,fakeram7_2048x39.lib fakeram7_128x64.lib fakeram_512x8.lib)
+
+# $(call synth_run,build,out_dir)
+synth_run = TMPDIR=/tmp $(SYNTH) tools/synth.tcl $(TOP) $(BUILD_ENUM_$(1)) $(RTL_LIST_$(1)) \
+	$(SDC) $(2) $(SYNTH_LIBS) $(SYNTH_MACROS) > $(2)/synth.log 2>&1
+
+synth_summary = python3 tools/synth_summary.py $(1)/synth.log > $(1)/summary.txt
+
+# -----------------------------------------------------------------------------
+# Regression
+# -----------------------------------------------------------------------------
+run_tests = python3 tools/run_tests.py $(TEST_LIST) --out $(1) --jobs $(JOBS) $(if $(ONLY),--only '$(ONLY)')
+
+TOOLS_REQUIRED := $(SYNTH) poppy
