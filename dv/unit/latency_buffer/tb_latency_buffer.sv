@@ -5,7 +5,7 @@
 module tb_latency_buffer;
   import dmp_pkg::*;
 
-`ifdef DMP_BUILD_SMALL
+`ifdef DMP_SMALL_BUILD
   parameter bit SMALL = 1'b1;
 `else
   parameter bit SMALL = 1'b0;

@@ -1,0 +1,105 @@
+# =============================================================================
+# Makefile : lint, regression, structural check and synthesis
+# =============================================================================
+
+TOP          := dmp_eoc
+BUILDS       := large small
+BUILD_DIR    ?= build
+JOBS         ?= $(shell nproc)
+ONLY         ?=
+
+RTL_LIST_large := rtl/dmp_eoc_large.f
+RTL_LIST_small := rtl/dmp_eoc_small.f
+MODEL_LIST     := rtl/macros/models.f
+TEST_LIST      := dv/tests/tests.list
+SDC            := syn/dmp_eoc.sdc
+
+# Values of dmp_pkg::build_e. Verilator's -G takes the encoding, not the name.
+BUILD_ENUM_large := BUILD_LARGE
+BUILD_ENUM_small := BUILD_SMALL
+BUILD_BITS_large := 1'b0
+BUILD_BITS_small := 1'b1
+
+list_files    = $(shell sed -e 's@//.*@@' -e 's/\#.*//' $(1))
+MACRO_MODELS := $(call list_files,$(MODEL_LIST))
+
+include tools/tools.mk
+
+VERILATOR_LINT = verilator --lint-only -Wall dv/lint/waivers.vlt
+SLANG_LINT     = slang --quiet -Wextra -Werror -f dv/lint/slang.f
+
+.PHONY: all lint test elab synth filelists clean print-tools
+
+all: lint test elab
+
+# -----------------------------------------------------------------------------
+# File lists
+# -----------------------------------------------------------------------------
+# Every file named must exist and every RTL file must be named, so that a unit
+# that lands without its list entry fails here.
+filelists:
+	@for list in $(RTL_LIST_large) $(RTL_LIST_small) $(MODEL_LIST); do \
+	  test -f $$list || { echo "missing file list $$list"; exit 1; }; \
+	  for source in $$(sed -e 's@//.*@@' $$list); do \
+	    test -f $$source || { echo "$$list: $$source is missing"; exit 1; }; \
+	  done; \
+	done
+	@for source in rtl/*.sv; do \
+	  for list in $(RTL_LIST_large) $(RTL_LIST_small); do \
+	    grep -qx "$$source" $$list || { echo "$$list: $$source is not listed"; exit 1; }; \
+	  done; \
+	done
+	@for source in rtl/macros/*.sv; do \
+	  grep -qx "$$source" $(MODEL_LIST) || { echo "$(MODEL_LIST): $$source is not listed"; exit 1; }; \
+	done
+	@echo "file lists complete"
+
+# -----------------------------------------------------------------------------
+# Lint
+# -----------------------------------------------------------------------------
+lint: filelists
+	@set -e; $(foreach build,$(BUILDS), \
+	  echo "lint $(build): Verilator"; \
+	  $(VERILATOR_LINT) -f $(RTL_LIST_$(build)) -f $(MODEL_LIST) --top-module $(TOP) \
+	    "-GBUILD=$(BUILD_BITS_$(build))"; \
+	  echo "lint $(build): slang"; \
+	  $(SLANG_LINT) -f $(RTL_LIST_$(build)) -f $(MODEL_LIST) --top $(TOP) \
+	    -G BUILD=dmp_pkg::$(BUILD_ENUM_$(build));)
+
+# -----------------------------------------------------------------------------
+# Regression
+# -----------------------------------------------------------------------------
+test: filelists
+	$(call run_tests,$(BUILD_DIR)/test)
+
+# -----------------------------------------------------------------------------
+# Structural check
+# -----------------------------------------------------------------------------
+# Latches, combinational loops, undriven and multiply driven nets fail.
+elab: filelists
+	@mkdir -p $(BUILD_DIR)/elab
+	@set -e; $(foreach build,$(BUILDS), \
+	  echo "elab $(build)"; \
+	  if ! $(call elab_check,$(build),$(BUILD_DIR)/elab/$(build).log); then \
+	    cat $(BUILD_DIR)/elab/$(build).log; exit 1; \
+	  fi; \
+	  grep -i "warning" $(BUILD_DIR)/elab/$(build).log || true;)
+
+# -----------------------------------------------------------------------------
+# Synthesis
+# -----------------------------------------------------------------------------
+synth: filelists
+	@set -e; $(foreach build,$(BUILDS), \
+	  mkdir -p $(BUILD_DIR)/synth/$(build); \
+	  echo "synth $(build)"; \
+	  if ! $(call synth_run,$(build),$(BUILD_DIR)/synth/$(build)); then \
+	    tail -20 $(BUILD_DIR)/synth/$(build)/synth.log; exit 1; \
+	  fi; \
+	  $(call synth_summary,$(BUILD_DIR)/synth/$(build)); \
+	  cat $(BUILD_DIR)/synth/$(build)/summary.txt;)
+
+clean:
+	rm -rf $(BUILD_DIR)
+
+print-tools:
+	@echo $(TOOLS_REQUIRED)

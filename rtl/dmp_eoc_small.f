@@ -1,0 +1,16 @@
+// =============================================================================
+// dmp_eoc_small.f : RTL sources of the small build
+// =============================================================================
+rtl/dmp_pkg.sv
+rtl/dmp_fifo.sv
+rtl/dmp_ram_sp.sv
+rtl/dmp_slot_store.sv
+rtl/dmp_timebase.sv
+rtl/dmp_edge_extractor.sv
+rtl/dmp_deskew.sv
+rtl/dmp_asm_lost.sv
+rtl/dmp_word_assembler.sv
+rtl/dmp_latency_buffer.sv
+rtl/dmp_event_builder.sv
+rtl/dmp_regfile.sv
+rtl/dmp_eoc.sv
