@@ -1,0 +1,140 @@
+==================================
+Dampier-EOC Design Review Record
+==================================
+
+1. Scope
+========
+
+The architecture was reviewed before design by working concrete cases through
+it: operations that meet on the same state, full queues, errors and resets in
+mid-operation, and the budgets. Each finding below was shown with a failing
+case and the architecture was changed. Later changes of the architecture were
+reviewed the same way and are listed after the first review. Every covering
+test is in the regression list (``dv/tests/tests.list``) or in the known-issues
+list of the README with its reason.
+
+2. Findings of the First Review
+===============================
+
+The findings of the first review and their covering tests are listed below.
+
+.. list-table:: First review
+   :header-rows: 1
+   :widths: 5 8 30 30 27
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covering test
+   * - R1
+     - high
+     - A crossing's close marker was made at the assembler input, ahead of words still held for the merge distance. A word at fine time 170 with offset 32 was written after the close and went out under the next crossing's header.
+     - The crossing-start marker is a pseudo-word through the same look-ahead and hold, leaving in time order, marker first on a tie. The buffer asserts the record's check tag against the crossing being written.
+     - top_fine_time_large, top_fine_time_small (fine times 0, 191, 160 to 191 with header BCIDs), word_assembler_s1 (marker ties), buffer assertion on the check tag
+   * - R2
+     - high
+     - One calibration call could not set every line: no word drove all 23 data lines, and two words per pulse paired a line with the wrong reference.
+     - Parity A is odd over the address and parity B even over pattern and flag, so the calibration word drives all 24 lines. A reference edge is booked only with no other reference within 64 bins, and skips are counted.
+     - calibration tests (see the known-issues list while they are open)
+   * - R3
+     - high
+     - Ready low for 20 us at rated traffic: the index span ran out before the ring, and records were freed uncounted or read through a reused slot.
+     - Eviction of a stream crossing drops its unsent records, counts them as overflow and sets DROP on the next header. The check tag carries a slot-wrap bit.
+     - top_stall_large (20 us), top_stall_small (6 us)
+   * - R4
+     - high
+     - (a) Two words 12 bins apart with fused references gave one clean record. (b) A reference line stuck for 10 us lost about 800 words uncounted.
+     - (a) A data edge within the merge distance but outside the window marks the word merged. (b) Data edges with no reference are counted as lost words, one per group.
+     - word_assembler_s1 (fused references 5 to 30 bins, orphan groups); top-level stuck-line tests (known-issues list while open)
+   * - R5
+     - high
+     - A MODE write acting at the raw crossing start split crossings still in the capture pipeline.
+     - A boundary crossing c0 is fixed at the write and every unit switches in crossing order at c0.
+     - top_mode_large, top_mode_small (off and stream); triggered directions in the known-issues list while open
+   * - R6
+     - high
+     - Small build: a reset between the two beats of a word left the serializer misaligned, and an APB access spanning the end of reset could hang.
+     - A sideband marks the first beat. An APB access whose setup phase spans the end of reset is answered.
+     - top_reset_large, top_reset_small
+   * - R7
+     - high
+     - Latency 1, window 1: a crossing was freed on raw time before its close wrote the index, and a trigger in a crossing's last cycle timed out.
+     - Freeing is keyed to each sector's closed watermark, never to raw time.
+     - buffer assertion that nothing is freed before it is closed; triggered tests in the known-issues list while open
+   * - R8
+     - high
+     - The timing target compared against the sampled arrival and was met by definition.
+     - Records are checked exactly against the jittered edges, and the target uses a jitter-free truth on the continuous timeline.
+     - timing target test (known-issues list while open)
+   * - R9
+     - high
+     - An analog scan with 150 groups per sector per pulse filled the rings from pulse 54.
+     - At period 480 a scan injects at most 64 groups per sector per pulse. More overflows by design and is counted.
+     - analog-scan tests (known-issues list while open)
+   * - R10
+     - medium
+     - Small build, latency 128, window 4: a 160-entry index timed out triggers 11 to 16 of a full queue.
+     - The small build's index holds 192 crossings.
+     - small-build trigger burst test (known-issues list while open)
+   * - R11
+     - medium
+     - The overflow flag went to the next header sent, which belonged to another event.
+     - A per-crossing overflow bit is kept in the index and reported in that crossing's header.
+     - top_stall_small (ring full, stream); triggered case in the known-issues list while open
+
+3. Findings of Later Reviews
+============================
+
+Cases found later, by reading the plan and the requirements again and while
+designing the units, are listed below. Each held for the plan as it stood.
+
+.. list-table:: Later findings
+   :header-rows: 1
+   :widths: 5 8 30 30 27
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covering test
+   * - S1
+     - high
+     - Words A (group 0x007) and B (group 0x019), same pattern, 8 bins apart with fused references and fused shared lines, read as one clean group 0x01F.
+     - A word is also merged when a collected edge lies further than SPREAD (ASM_CFG, default 4) from its reference.
+     - word_assembler_s1 (fused_007_019_spread3)
+   * - S2
+     - high
+     - A trigger queued through a 1 ms output stall matched crossings recorded 1.6 ms later after the 16-bit sequence wrapped.
+     - Each queue entry keeps a sticky timed-out bit, set when its first crossing is evicted.
+     - triggered stall test (known-issues list while open)
+   * - S3
+     - high
+     - Eviction during a trigger's readout let the ring overwrite records still to be copied.
+     - A copy in progress holds the free pointer, so its records cannot be overwritten. A window crossing found evicted ends the trigger with one timeout header.
+     - triggered eviction test (known-issues list while open)
+   * - S4
+     - high
+     - A MODE change with a stream backlog had contradicting drop rules, and old crossings could be freed uncounted under the new rule.
+     - Crossings before c0 keep their old freeing rule until sent or evicted with a count. The drop-at-switch rule is gone. The buffer counts evictions of streamed crossings after the change has committed.
+     - top_mode_large, top_mode_small
+   * - S5
+     - medium
+     - A crossing whose records were all dropped on a full ring sent no header, so its overflow bit was never reported.
+     - A header is sent for every crossing with its overflow bit set, even without records.
+     - ring-full stream test (known-issues list while open)
+   * - S6
+     - medium
+     - A line with two edges inside one window (bins 14 and 19) read as one clean bit.
+     - Such a word is marked merged.
+     - word_assembler_s1, word_assembler_s2 (random traffic)
+   * - S7
+     - high
+     - Two crossing markers closer than four cycles (bunch-crossing resets in quick succession) could swap in deskew when the reference offset changed between them.
+     - Offsets wait for a crossing start that follows a crossing of at least four cycles.
+     - deskew assertion on marker collisions; directed test in the known-issues list
+   * - S8
+     - high
+     - A lower reference offset in a new crossing let its marker overtake the last words of the crossing before, which were filed under the wrong crossing.
+     - Such a late word is dropped and counted as a lost word. The offsets are sampled at the crossing start and applied after the extractor latency.
+     - top_reset_large, top_reset_small (offsets rewritten under traffic)
