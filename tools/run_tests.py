@@ -2,7 +2,8 @@
 # =============================================================================
 # run_tests.py : regression runner for Poppy and Verilator
 # =============================================================================
-"""Runs every test of a test list in Poppy and in Verilator, in parallel."""
+"""Runs every test of a test list in Poppy and in Verilator, or in the simulators
+named, in parallel."""
 
 import argparse
 import concurrent.futures
@@ -16,8 +17,10 @@ import threading
 import time
 
 BUILDS = ("large", "small", "none")
+SIMULATORS = ("poppy", "verilator")
 PASS_LINE = re.compile(r"^\s*TEST PASSED\s*$", re.MULTILINE)
 ERROR_LINE = re.compile(r"^(%Error|%Fatal|ERROR:|FATAL:|TEST FAILED)", re.MULTILINE)
+POPPY_REFUSED = "refused"
 SMALL_DEFINE = "DMP_SMALL_BUILD"
 TOP_DUT = "dmp_eoc"
 
@@ -88,8 +91,9 @@ def read_list(path):
 # -----------------------------------------------------------------------------
 # Commands
 # -----------------------------------------------------------------------------
-def poppy_command(test):
+def poppy_command(test, status_path):
     command = ["poppy", "sim", "-f", test.files, "--top", test.top, "--seed", str(test.seed),
+               "--status", status_path,
                f"--two-state=random:{test.seed}", "--two-state-module", test.dut]
     command += [f"+define+{name}" for name in test.defines]
     return command + test.plusargs
@@ -136,21 +140,33 @@ def run(command, log_path, timeout):
     return status, time.monotonic() - start
 
 
+# Causes: pass, fail (the test or an assertion failed), build, timeout, crash
+# and nopass (ended without a verdict).
 def judge(status, log_path, timeout):
     with open(log_path, encoding="utf-8", errors="replace") as log:
         text = log.read()
     if status is None:
-        return False, f"time-out after {timeout} s"
+        return False, f"time-out after {timeout} s", "timeout"
     if status < 0:
-        return False, f"crash (signal {-status})" if status != -1 else "could not start"
-    if status != 0:
-        return False, f"exit status {status}"
+        if status == -1:
+            return False, "could not start", "crash"
+        return False, f"crash (signal {-status})", "crash"
     error = ERROR_LINE.search(text)
     if error:
-        return False, "error line: " + text[error.start():].splitlines()[0][:60]
+        return False, "error line: " + text[error.start():].splitlines()[0][:60], "fail"
+    if status != 0:
+        return False, f"exit status {status}", "nopass"
     if not PASS_LINE.search(text):
-        return False, "no TEST PASSED line"
-    return True, ""
+        return False, "no TEST PASSED line", "nopass"
+    return True, "", "pass"
+
+
+def poppy_refused(status_path):
+    try:
+        with open(status_path, encoding="utf-8") as handle:
+            return handle.readline().strip() == POPPY_REFUSED
+    except OSError:
+        return False
 
 
 class Builds:
@@ -188,16 +204,21 @@ def run_one(test, simulator, args, builds):
     log_dir = os.path.join(args.out, "logs")
     log_path = os.path.join(log_dir, f"{test.name}.{simulator}.log")
     if simulator == "poppy":
-        status, seconds = run(poppy_command(test), log_path, args.timeout)
-        passed, reason = judge(status, log_path, args.timeout)
+        status_path = log_path[:-len(".log")] + ".status"
+        if os.path.exists(status_path):
+            os.remove(status_path)
+        status, seconds = run(poppy_command(test, status_path), log_path, args.timeout)
+        passed, reason, cause = judge(status, log_path, args.timeout)
+        if status is not None and poppy_refused(status_path):
+            passed, reason, cause = False, "sources refused", "build"
     else:
         start = time.monotonic()
         folder, (built, reason) = builds.get(test)
         if built:
             status, _ = run(verilator_run_command(test, folder), log_path, args.timeout)
-            passed, reason = judge(status, log_path, args.timeout)
+            passed, reason, cause = judge(status, log_path, args.timeout)
         else:
-            passed = False
+            passed, cause = False, "build"
             with open(log_path, "w", encoding="utf-8") as log:
                 log.write(reason + "\n")
         seconds = time.monotonic() - start
@@ -205,7 +226,7 @@ def run_one(test, simulator, args, builds):
         verdict = "XPASS" if passed else "XFAIL"
     else:
         verdict = "PASS" if passed else "FAIL"
-    return test, simulator, verdict, seconds, reason, log_path
+    return test, simulator, verdict, seconds, reason, log_path, cause
 
 
 def main():
@@ -215,7 +236,15 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=600, help="seconds per build or run")
     parser.add_argument("--only", default="", help="regular expression on test names")
+    parser.add_argument("--simulators", default=" ".join(SIMULATORS),
+                        help="simulators to run, separated by blanks or commas")
+    parser.add_argument("--results", help="also write one tab-separated line per run here")
     args = parser.parse_args()
+
+    simulators = [name for name in re.split(r"[\s,]+", args.simulators) if name]
+    unknown = [name for name in simulators if name not in SIMULATORS]
+    if unknown or not simulators:
+        sys.exit(f"simulators must be among {', '.join(SIMULATORS)}, not '{args.simulators}'")
 
     tests = read_list(args.test_list)
     if args.only:
@@ -225,15 +254,18 @@ def main():
     os.makedirs(os.path.join(args.out, "logs"), exist_ok=True)
 
     builds = Builds(args.out, args.timeout, max(1, args.jobs // 2))
-    pairs = [(test, simulator) for test in tests for simulator in ("poppy", "verilator")]
+    pairs = [(test, simulator) for test in tests for simulator in simulators]
 
     # Verilator builds go first, so that no worker waits on one while others idle.
-    first_of_build = {}
-    for test in tests:
-        first_of_build.setdefault(verilator_key(test), test)
-    leading = [(test, "verilator") for test in first_of_build.values()]
-    queue = leading + [(test, "poppy") for test in tests]
-    queue += [(test, "verilator") for test in tests if (test, "verilator") not in leading]
+    leading = []
+    if "verilator" in simulators:
+        first_of_build = {}
+        for test in tests:
+            first_of_build.setdefault(verilator_key(test), test)
+        leading = [(test, "verilator") for test in first_of_build.values()]
+    queue = leading + [(test, "poppy") for test in tests if "poppy" in simulators]
+    if "verilator" in simulators:
+        queue += [(test, "verilator") for test in tests if (test, "verilator") not in leading]
 
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -241,7 +273,7 @@ def main():
         for future in concurrent.futures.as_completed(futures):
             result = future.result()
             results.append(result)
-            test, simulator, verdict, seconds, _, _ = result
+            test, simulator, verdict, seconds = result[:4]
             print(f"{verdict:<6} {test.name} ({simulator}, {seconds:.0f} s)", flush=True)
 
     # -------------------------------------------------------------------------
@@ -253,7 +285,7 @@ def main():
     print()
     print(f"{'test':<{width}}  {'simulator':<10} {'result':<6} {'time':>6}  note")
     print("-" * (width + 40))
-    for test, simulator, verdict, seconds, reason, log_path in results:
+    for test, simulator, verdict, seconds, reason, log_path, _ in results:
         note = reason if verdict in ("FAIL", "XFAIL") else ""
         if verdict == "FAIL":
             note = f"{note} ({log_path})"
@@ -264,6 +296,13 @@ def main():
               for verdict in ("PASS", "FAIL", "XFAIL", "XPASS")}
     print("-" * (width + 40))
     print("  ".join(f"{verdict} {count}" for verdict, count in counts.items()))
+
+    # Machine-readable results
+    if args.results:
+        with open(args.results, "w", encoding="utf-8") as handle:
+            handle.write("test\tsimulator\tverdict\tcause\tseconds\tlog\n")
+            for test, simulator, verdict, seconds, _, log_path, cause in results:
+                handle.write(f"{test.name}\t{simulator}\t{verdict}\t{cause}\t{seconds:.0f}\t{log_path}\n")
     return 1 if counts["FAIL"] else 0
 
 

@@ -31,6 +31,14 @@ synth_summary = python3 tools/synth_summary.py $(1)/synth.log > $(1)/summary.txt
 # -----------------------------------------------------------------------------
 # Regression
 # -----------------------------------------------------------------------------
-run_tests = python3 tools/run_tests.py $(TEST_LIST) --out $(1) --jobs $(JOBS) $(if $(ONLY),--only '$(ONLY)')
+# SIMULATORS picks a subset, and the word record stands for the simulator of
+# record. TIMEOUT is in seconds per build or run.
+SIM_RECORD     := poppy
+SIMULATORS     ?= poppy verilator
+TIMEOUT        ?=
+
+run_tests = python3 tools/run_tests.py $(TEST_LIST) --out $(1) --jobs $(JOBS) $(if $(ONLY),--only '$(ONLY)') \
+	--simulators '$(patsubst record,$(SIM_RECORD),$(SIMULATORS))' $(if $(TIMEOUT),--timeout $(TIMEOUT)) \
+	--results $(1)/results.tsv
 
 TOOLS_REQUIRED := $(SYNTH) poppy
