@@ -28,7 +28,7 @@ include tools/tools.mk
 VERILATOR_LINT = verilator --lint-only -Wall dv/lint/waivers.vlt
 SLANG_LINT     = slang --quiet -Wextra -Werror -f dv/lint/slang.f
 
-.PHONY: all lint test elab synth filelists clean print-tools
+.PHONY: all lint test elab synth mutants filelists clean print-tools
 
 all: lint test elab
 
@@ -71,6 +71,15 @@ lint: filelists
 # -----------------------------------------------------------------------------
 test: filelists
 	$(call run_tests,$(BUILD_DIR)/test)
+
+# -----------------------------------------------------------------------------
+# Mutants
+# -----------------------------------------------------------------------------
+# MUTANTS names rows to run, by default those of the units in CI.
+MUTANTS ?=
+
+mutants: filelists
+	dv/mutants/run.sh -o $(BUILD_DIR)/mutants -j $(JOBS) $(MUTANTS)
 
 # -----------------------------------------------------------------------------
 # Structural check
