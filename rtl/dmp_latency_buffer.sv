@@ -20,6 +20,10 @@ module dmp_latency_buffer
     input logic   i_close_first,
     input xing_t  i_close_xing,
 
+    // first window crossing of the oldest queued or active trigger
+    input logic i_hold_valid,
+    input seq_t i_hold_seq,
+
     // crossing state
     output seq_t o_wm,
     output seq_t o_live,
@@ -56,12 +60,13 @@ module dmp_latency_buffer
   localparam int REQ_DEPTH = 2;
   localparam int DESC_DEPTH = 4;
   localparam int JOB_DEPTH = 4;
-  localparam int PENDING_W = 4;
+  localparam int INDEX_WORDS = 2 ** (SLOT_W - SLOT_SUB_W);
+  localparam int LAG_W = LATENCY_W + 1;
 
   typedef logic [RING_ADDR_W-1:0] addr_t;
   typedef logic [PTR_W-1:0] ptr_t;
   typedef logic [COUNT_W-1:0] count_t;
-  typedef logic [PENDING_W-1:0] pending_t;
+  typedef logic [LAG_W-1:0] lag_t;
 
   // Index entry of slot(c), written when crossing c starts: the overflow bit
   // of crossing c - 1 and the ring address of the first record of c.
@@ -75,17 +80,13 @@ module dmp_latency_buffer
     addr_t  addr;
   } wq_t;
 
-  typedef struct packed {
-    ptr_t   start;
-    count_t count;
-    logic   free;
-  } job_t;
-
+  // An evict op frees the oldest live crossing, at the index limit or by the
+  // triggered-mode rule.
   typedef enum logic [1:0] {
     OP_PREFETCH = 2'd0,
-    OP_REQUEST  = 2'd1,
-    OP_EVICT    = 2'd2,
-    OP_ANSWER   = 2'd3
+    OP_REQUEST = 2'd1,
+    OP_EVICT = 2'd2,
+    OP_ANSWER = 2'd3
   } op_e;
 
   typedef struct packed {
@@ -263,6 +264,69 @@ module dmp_latency_buffer
   );
 
   // ---------------------------------------------------------------------------
+  // Write mode of every live crossing
+  // ---------------------------------------------------------------------------
+  // Set at the close of each crossing, because mode_of gives the new mode for
+  // older crossings too once a change has committed.
+  xing_t live_r;
+  logic  close_stream;
+  logic  live_stream;
+
+  assign close_stream = (mode_of(i_mode, wr_xing_r.seq) == MODE_STREAM);
+
+  if (BUILD == BUILD_LARGE) begin : g_stream_packed
+    logic [INDEX_WORDS-1:0][SLOTS_PER_WORD-1:0] stream_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        stream_r <= '0;
+      end else if (close_valid_r) begin
+        stream_r[wr_xing_r.slot[SLOT_W-1:SLOT_SUB_W]][wr_xing_r.slot[SLOT_SUB_W-1:0]] <= close_stream;
+      end
+    end
+
+    assign live_stream = stream_r[live_r.slot[SLOT_W-1:SLOT_SUB_W]][live_r.slot[SLOT_SUB_W-1:0]];
+  end else begin : g_stream_flat
+    localparam int FLAT_W = $clog2(INDEX_DEPTH);
+
+    logic [INDEX_DEPTH-1:0] stream_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        stream_r <= '0;
+      end else if (close_valid_r) begin
+        stream_r[wr_xing_r.slot[FLAT_W-1:0]] <= close_stream;
+      end
+    end
+
+    assign live_stream = stream_r[live_r.slot[FLAT_W-1:0]];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Triggered freeing
+  // ---------------------------------------------------------------------------
+  // Crossing c may go once the watermark has reached c + latency + window - 1.
+  // The limit lags the watermark by a cycle, which only delays freeing.
+  lag_t lag_r;
+  seq_t free_limit_r;
+  logic hold_valid_r;
+  seq_t hold_seq_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lag_r        <= '0;
+      free_limit_r <= '1;
+      hold_valid_r <= 1'b1;
+      hold_seq_r   <= '0;
+    end else begin
+      lag_r        <= lag_t'(i_cfg.latency) + lag_t'(i_cfg.window) - lag_t'(1);
+      free_limit_r <= wm_r - seq_t'(lag_r);
+      hold_valid_r <= i_hold_valid;
+      hold_seq_r   <= i_hold_seq;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Request FIFO
   // ---------------------------------------------------------------------------
   logic                                rq_full;
@@ -294,58 +358,47 @@ module dmp_latency_buffer
   // Every lookup reads slot(c + 1) for the end of crossing c. The start comes
   // from the previous lookup when it was for c - 1, otherwise from a prefetch
   // of slot(c) issued the cycle before.
-  xing_t                               live_r;
-  seq_t                                evict_at_r;
-  logic                                last_valid_r;
-  seq_t                                last_next_seq_r;
-  logic                                pair_r;
-  op_e                                 pair_kind_r;
-  xing_t                               pair_xing_r;
-  logic                                pair_keep_r;
-  op_t                                 s1_r;
-  op_t                                 s2_r;
-  pending_t                            pending_r;
+  seq_t                             evict_at_r;
+  logic                             last_valid_r;
+  seq_t                             last_next_seq_r;
+  logic                             pair_r;
+  op_e                              pair_kind_r;
+  xing_t                            pair_xing_r;
+  logic                             pair_keep_r;
+  op_t                              s1_r;
+  op_t                              s2_r;
 
-  logic                                evict_due;
-  logic                                head_old;
-  logic                                room;
-  logic                                sel_valid;
-  op_e                                 sel_kind;
-  xing_t                               sel_xing;
-  logic                                sel_keep;
-  logic                                sel_chain;
-  logic                                sel_read;
-  logic                                sel_prefetch;
-  logic                                issue;
-  logic                                issue_main;
-  logic                                desc_full;
-  logic                                desc_empty;
-  logic     [$clog2(DESC_DEPTH+1)-1:0] desc_count;
-  logic                                job_full;
-  logic                                job_empty;
-  logic     [ $clog2(JOB_DEPTH+1)-1:0] job_count;
-  logic     [                     1:0] desc_inflight;
-  logic     [                     1:0] job_inflight;
+  logic                             evict_due;
+  logic                             free_due;
+  logic                             head_old;
+  logic                             room;
+  logic                             sel_valid;
+  op_e                              sel_kind;
+  xing_t                            sel_xing;
+  logic                             sel_keep;
+  logic                             sel_chain;
+  logic                             sel_read;
+  logic                             sel_prefetch;
+  logic                             issue;
+  logic                             issue_main;
+  logic                             desc_full;
+  logic                             desc_empty;
+  logic  [$clog2(DESC_DEPTH+1)-1:0] desc_count;
+  logic  [ $clog2(JOB_DEPTH+1)-1:0] job_count;
+  logic  [                     1:0] desc_inflight;
+  logic  [                     1:0] job_inflight;
 
-  // Newest crossing requested in stream order. A crossing at or before it
-  // was streamed, even once its mode change has committed, so its eviction
-  // is still counted.
-  logic stream_rq_valid_r;
-  seq_t stream_rq_seq_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      stream_rq_valid_r <= 1'b0;
-      stream_rq_seq_r   <= '0;
-    end else if (i_rq_valid && o_rq_ready && !i_rq.keep) begin
-      stream_rq_valid_r <= 1'b1;
-      stream_rq_seq_r   <= i_rq.xing.seq;
-    end else if (!seq_ge(stream_rq_seq_r, live_r.seq)) begin
-      stream_rq_valid_r <= 1'b0;
-    end
-  end
-
+  // A triggered or off crossing goes once it is closed, past the latency
+  // rule and the hold, and no request waits. Copies still pending keep their
+  // records through the free pointer.
   assign evict_due = seq_ge(wm_r, evict_at_r);
+  assign free_due = !live_stream && seq_ge(
+      wm_r, live_r.seq
+  ) && seq_ge(
+      free_limit_r, live_r.seq
+  ) && !(hold_valid_r && seq_ge(
+      live_r.seq, hold_seq_r
+  )) && rq_empty;
   assign head_old = !seq_ge(rq_head.xing.seq, live_r.seq);
 
   // descriptor and job space for everything already in the pipeline
@@ -356,7 +409,8 @@ module dmp_latency_buffer
   assign room = (32'(desc_count) + 32'(desc_inflight) < DESC_DEPTH) &&
                 (32'(job_count) + 32'(job_inflight) < JOB_DEPTH);
 
-  // eviction first, so that an index slot is never read after its reuse
+  // eviction first, so that an index slot is never read after its reuse, and
+  // triggered freeing last
   always_comb begin
     sel_valid = 1'b0;
     sel_kind  = OP_ANSWER;
@@ -372,9 +426,14 @@ module dmp_latency_buffer
       sel_kind  = OP_EVICT;
       sel_xing  = live_r;
       sel_keep  = 1'b0;
-    end else if (!rq_empty && room) begin
-      sel_valid = 1'b1;
+    end else if (!rq_empty) begin
+      sel_valid = room;
       sel_kind  = head_old ? OP_ANSWER : OP_REQUEST;
+    end else if (free_due) begin
+      sel_valid = 1'b1;
+      sel_kind  = OP_EVICT;
+      sel_xing  = live_r;
+      sel_keep  = 1'b0;
     end
   end
 
@@ -413,7 +472,8 @@ module dmp_latency_buffer
         last_next_seq_r <= sel_xing.seq + seq_t'(1);
       end
 
-      // a stream request moves the oldest live crossing past itself
+      // a stream request moves the oldest live crossing past itself and
+      // frees the triggered or off crossings that it skips
       if (issue_main && (sel_kind == OP_EVICT)) begin
         live_r     <= xing_next(BUILD, live_r);
         evict_at_r <= evict_at_r + seq_t'(1);
@@ -437,8 +497,7 @@ module dmp_latency_buffer
     s0_op.xing   = sel_xing;
     s0_op.keep   = sel_keep;
     s0_op.chain  = sel_chain;
-    s0_op.stream = (mode_of(i_mode, sel_xing.seq) == MODE_STREAM) ||
-                   (stream_rq_valid_r && seq_ge(stream_rq_seq_r, sel_xing.seq));
+    s0_op.stream = live_stream;
   end
 
   always_ff @(posedge i_clk) begin
@@ -482,7 +541,7 @@ module dmp_latency_buffer
   logic       desc_push;
   read_desc_t desc_data;
   logic       job_push;
-  job_t       job_data;
+  ptr_t       job_start;
   logic       evict_drop;
   count_t     evict_count;
 
@@ -506,9 +565,7 @@ module dmp_latency_buffer
     desc_data.evicted  = (s2_r.kind == OP_ANSWER);
 
     job_push           = s2_r.valid && (s2_r.kind == OP_REQUEST) && (look_count != '0);
-    job_data.start     = claim_end_r + ptr_t'(claim_gap);
-    job_data.count     = look_count;
-    job_data.free      = !s2_r.keep;
+    job_start          = claim_end_r + ptr_t'(claim_gap);
 
     evict_count        = (s2_main && (s2_r.kind == OP_EVICT) && s2_r.stream) ? look_count : '0;
     evict_drop         = (evict_count != '0);
@@ -547,103 +604,32 @@ module dmp_latency_buffer
   // ---------------------------------------------------------------------------
   // Copy
   // ---------------------------------------------------------------------------
-  job_t job_head;
-  logic job_pop;
-  logic copy_active_r;
-  ptr_t copy_addr_r;
-  count_t copy_left_r;
-  logic copy_free_r;
-  logic copy_data_r;
-  logic copy_issue;
-  logic copy_last;
-  logic ro_full;
-  logic ro_empty;
-  logic [$clog2(READOUT_DEPTH+1)-1:0] ro_count;
+  logic   copy_read;
+  ptr_t   copy_ptr;
   entry_t ring_rdata;
 
-  dmp_fifo #(
-      .WIDTH($bits(job_t)),
-      .DEPTH(JOB_DEPTH)
-  ) u_job_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (job_push),
-      .i_data (job_data),
-      .o_full (job_full),
-      .i_pop  (job_pop),
-      .o_data (job_head),
-      .o_empty(job_empty),
-      .o_count(job_count)
+  dmp_lb_copy #(
+      .BUILD(BUILD)
+  ) u_copy (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_request_issue(issue_main && (sel_kind == OP_REQUEST)),
+      .i_request_empty(s2_r.valid && (s2_r.kind == OP_REQUEST) && !job_push),
+      .i_job_push     (job_push),
+      .i_job_start    (job_start),
+      .i_job_count    (look_count),
+      .i_job_free     (!s2_r.keep),
+      .o_job_count    (job_count),
+      .i_claim_end    (claim_end_r),
+      .o_free_ptr     (free_ptr_r),
+      .i_ring_idle    (wq_empty),
+      .o_ring_read    (copy_read),
+      .o_ring_ptr     (copy_ptr),
+      .i_ring_rdata   (ring_rdata),
+      .o_rd_valid     (o_rd_valid),
+      .o_rd           (o_rd),
+      .i_rd_pop       (i_rd_pop)
   );
-
-  // reads take the cycles that the write queue leaves
-  assign copy_issue = copy_active_r && wq_empty &&
-                      (32'(ro_count) + 32'(copy_data_r) < READOUT_DEPTH);
-  assign copy_last = copy_issue && (copy_left_r == count_t'(1));
-  assign job_pop = !job_empty && (!copy_active_r || copy_last);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      copy_active_r <= 1'b0;
-      copy_data_r   <= 1'b0;
-    end else begin
-      copy_data_r <= copy_issue;
-      if (job_pop) copy_active_r <= 1'b1;
-      else if (copy_last) copy_active_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (job_pop) begin
-      copy_addr_r <= job_head.start;
-      copy_left_r <= job_head.count;
-      copy_free_r <= job_head.free;
-    end else if (copy_issue) begin
-      copy_addr_r <= copy_addr_r + ptr_t'(1);
-      copy_left_r <= copy_left_r - count_t'(1);
-    end
-  end
-
-  // Claimed records are freed once no copy is pending, because an older copy
-  // may still read below the claim.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      free_ptr_r <= '0;
-    end else if (copy_issue && copy_free_r) begin
-      free_ptr_r <= copy_addr_r + ptr_t'(1);
-    end else if (pending_r == '0) begin
-      free_ptr_r <= claim_end_r;
-    end
-  end
-
-  // copies issued and not yet finished
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pending_r <= '0;
-    end else begin
-      pending_r <= pending_r
-                 + pending_t'(issue_main && (sel_kind == OP_REQUEST))
-                 - pending_t'(s2_r.valid && (s2_r.kind == OP_REQUEST) && !job_push)
-                 - pending_t'(copy_last);
-    end
-  end
-
-  dmp_fifo #(
-      .WIDTH(ENTRY_W),
-      .DEPTH(READOUT_DEPTH)
-  ) u_readout_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (copy_data_r),
-      .i_data (ring_rdata),
-      .o_full (ro_full),
-      .i_pop  (i_rd_pop),
-      .o_data (o_rd),
-      .o_empty(ro_empty),
-      .o_count(ro_count)
-  );
-
-  assign o_rd_valid = !ro_empty;
 
   // ---------------------------------------------------------------------------
   // Ring
@@ -653,8 +639,8 @@ module dmp_latency_buffer
   addr_t ring_addr;
 
   assign ring_we   = !wq_empty;
-  assign ring_ce   = ring_we || copy_issue;
-  assign ring_addr = ring_we ? wq_head.addr : copy_addr_r[RING_ADDR_W-1:0];
+  assign ring_ce   = ring_we || copy_read;
+  assign ring_addr = ring_we ? wq_head.addr : copy_ptr[RING_ADDR_W-1:0];
 
   dmp_ram_sp #(
       .DEPTH(RING_DEPTH),
@@ -687,9 +673,8 @@ module dmp_latency_buffer
   assign o_overflow_inc = overflow_inc_r;
   assign o_evict_drop   = evict_drop_r;
 
-  // triggered freeing will use the latency and window
-  logic unused_cfg;
-  assign unused_cfg = ^{i_cfg, wq_full, wq_count, rq_count, desc_full, job_full, ro_full};
+  logic unused_signals;
+  assign unused_signals = ^{i_cfg, wq_full, wq_count, rq_count, desc_full};
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -699,10 +684,39 @@ module dmp_latency_buffer
   assign occupancy = wr_ptr_r - free_ptr_r;
 
   // records promised by descriptors and not yet copied
-  int promised_r;
+  logic copy_data_r;
+  int   promised_r;
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) promised_r <= 0;
-    else promised_r <= promised_r + (desc_push ? int'(desc_data.count) : 0) - int'(copy_data_r);
+    if (!i_rst_n) begin
+      copy_data_r <= 1'b0;
+      promised_r  <= 0;
+    end else begin
+      copy_data_r <= copy_read;
+      promised_r  <= promised_r + (desc_push ? int'(desc_data.count) : 0) - int'(copy_data_r);
+    end
+  end
+
+  // Write mode by sequence number and requests that skip live crossings. A
+  // skip may only pass triggered or off crossings.
+  bit   stream_seq_r[2**SEQ_W];
+  logic skip_s1_r;
+  logic skip_s2_r;
+  logic skip_stream;
+
+  always_ff @(posedge i_clk) begin
+    if (close_valid_r) stream_seq_r[wr_xing_r.seq] <= close_stream;
+    skip_s1_r <= issue_main && (sel_xing.seq != live_r.seq);
+    skip_s2_r <= skip_s1_r;
+  end
+
+  always_comb begin
+    skip_stream = 1'b0;
+    if (issue_main && (sel_kind == OP_REQUEST) && !sel_keep) begin
+      for (seq_t seq = live_r.seq; seq != sel_xing.seq; seq++) begin
+        if (stream_seq_r[seq]) skip_stream = 1'b1;
+      end
+    end
   end
 
   a_check_tag :
@@ -730,10 +744,10 @@ module dmp_latency_buffer
   ));
 
   a_copy_closed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) copy_issue |-> (ptr_le(
-      free_ptr_r, copy_addr_r
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) copy_read |-> (ptr_le(
+      free_ptr_r, copy_ptr
   ) && ptr_le(
-      copy_addr_r + ptr_t'(1), wr_start_r
+      copy_ptr + ptr_t'(1), wr_start_r
   )));
 
   // one-expression forms for the formal proof
@@ -742,6 +756,29 @@ module dmp_latency_buffer
 
   a_formal_free_closed :
   assert property (@(posedge i_clk) !i_rst_n || ptr_le(free_ptr_r, wr_start_r));
+
+  a_formal_evict_closed :
+  assert property (@(posedge i_clk) !i_rst_n || !(issue_main && (sel_kind == OP_EVICT)) || seq_ge(
+      wm_r, sel_xing.seq
+  ));
+
+  a_evict_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (issue && (sel_kind == OP_EVICT)) |-> (sel_xing == live_r));
+
+  a_stream_only_evicted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (issue && !pair_r && (sel_kind == OP_EVICT) && live_stream) |-> evict_due);
+
+  a_free_not_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (issue && !pair_r && (sel_kind == OP_EVICT) && !evict_due) |->
+    !(hold_valid_r && seq_ge(
+      live_r.seq, hold_seq_r
+  )));
+
+  a_stream_not_skipped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !skip_stream);
 
   a_request_closed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_rq_valid && o_rq_ready) |-> seq_ge(
@@ -768,23 +805,17 @@ module dmp_latency_buffer
     s2_main |-> (look_span <= addr_t'(MAX_COUNT)));
 
   a_nothing_skipped :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) claim |-> (claim_gap == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (claim && !skip_s2_r) |-> (claim_gap == '0));
 
   a_records_promised :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) copy_data_r |-> (promised_r > 0));
-
-  a_pending_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (copy_active_r || !job_empty) |-> (pending_r != '0));
 
   a_write_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wq_count <= 1);
 
   a_desc_pop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_desc_pop |-> o_desc_valid);
-
-  a_rd_pop :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_pop |-> o_rd_valid);
 
   a_live_closed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) seq_ge(wm_r + seq_t'(1), live_r.seq));
