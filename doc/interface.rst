@@ -84,7 +84,7 @@ of the histogram RAM take several. ``o_pready`` is low during reset. An
 access whose setup phase spans the end of reset is answered normally, because
 the slave acts on the access phase only. ``o_pslverr`` is raised, and the
 access has no effect, for an unmapped address, for a MODE write while a mode
-change is pending, and for a field value listed as refused in section 8.
+change is pending, and for a field value listed as refused in section 10.
 Writes to read-only registers are ignored without error.
 
 3. Sampling and Line Map
@@ -333,8 +333,120 @@ shows it, and a MODE write while pending is refused with ``o_pslverr``. In
 off mode capture and counting go on and only idle words are sent. The mode
 after reset is off.
 
-9. Register Map
-===============
+9. Injection and Calibration
+============================
+
+9.1 Injection train
+-------------------
+
+A write of INJ_CTRL with START set launches a train of COUNT pulses on
+``o_inj``. INJ_CFG is taken at the START, so a write of INJ_CFG during a
+train acts on the next one. With the write completing in cycle *W*
+(``o_pready`` high), pulse *k* (0 to COUNT - 1) holds ``o_inj`` high in the
+WIDTH cycles from *W + 1 + k PERIOD*. INJ_STAT.BUSY is 1 from cycle *W + 1*
+to the last high cycle of the last pulse, and DONE is 1 from the cycle after
+it. SENT steps in the first cycle of every pulse. START clears DONE and SENT
+in cycle *W + 1*.
+
+The special cases are listed below.
+
+.. table:: Injection control cases
+
+   ================================== ==============================================
+   Case                               Outcome
+   ================================== ==============================================
+   COUNT = 0                          no pulse, BUSY stays 0, DONE is 1 from *W + 1*
+   START while a train runs           ignored, as is START during a calibration
+   STOP while a train runs            no pulse starts after cycle *W*, a pulse high
+                                      in *W* completes its WIDTH cycles, then DONE
+   STOP with no train running         ignored, as is STOP during a calibration
+   START and STOP in one write        STOP if a train runs, else START
+   INJ_CFG WIDTH = 0 or WIDTH >=      write refused with ``o_pslverr``, INJ_CFG
+   PERIOD                             keeps its value
+   ================================== ==============================================
+
+9.2 Calibration sequence
+------------------------
+
+A write of CAL_CTRL with START set, completing in cycle *W*, is refused when
+PULSES is 0 or INJ_CFG.PERIOD is under 256. A refused START sets
+CAL_STAT.REFUSED, clears DONE and changes nothing else. It is ignored, with
+no effect at all, while a calibration or an injection train runs. An accepted
+START sets BUSY and clears DONE, REFUSED, RANGE, EMPTY, SKIPS, CAL_RANGE and
+CAL_EMPTY in cycle *W + 1*. It then runs these steps:
+
+1. The histograms are cleared in HIST_WORDS cycles (1,564 in the large build,
+   391 in the small build). CAL_HIST reads 0 from cycle *W + 1*.
+2. PULSES pulses are fired with the INJ_CFG values, the first rising in cycle
+   *P1 = W + 1 + HIST_WORDS* and pulse *k* in *P1 + k PERIOD*. INJ_STAT shows
+   this train like any other.
+3. Reference edges sampled from cycle *P1* to cycle *PL + PERIOD - 16*, with
+   *PL* the first cycle of the last pulse, are booked or skipped. The words
+   must reach the samplers within that span.
+4. Once the increments of the last booked word are written, the offset pass
+   computes a result for every data line of every sector.
+5. Without MANUAL the results are loaded into CAL_OFS in the first cycle of a
+   crossing (cycle in crossing 0) after the pass. BUSY falls and DONE rises in
+   the cycle after the load, or after the pass with MANUAL set.
+
+Cycle numbers refer to the cycle in which a sample vector is at ``i_samp_p``
+and ``i_samp_n``. Edges are those of section 5.1, at most one per line and
+cycle, and the histograms use raw bins *g*, before deskew.
+
+9.3 Booking and histograms
+--------------------------
+
+A reference edge of step 3 at bin *g* is booked when no other reference edge
+of its sector lies at *g'* with ``|g' - g| <= 64``, whether or not that one
+falls in the span, and when it carries no multi flag. Each sector holds up to
+two booked words awaiting their histogram updates, and a reference edge that
+finds its sector's two places taken is not booked either. Every reference
+edge of step 3 that is not booked steps CAL_STAT.SKIPS (all sectors, saturating
+at 65,535).
+
+For a booked reference at *g* and each data line *l* (1 to 23), the earliest
+edge of line *l* at *g_l* with ``|g_l - g| <= 64`` is paired with it. With
+*d = g_l - g*, the pair steps CAL_HIST[s][l][b] with *b = d + 31* for
+``-31 <= d <= 32``, *b* = 64 for *d < -31* and *b* = 65 for *d > 32*. A line
+without such an edge is not counted for that reference, and one edge can pair
+with two booked references. Counts saturate at 255.
+
+9.4 Offset pass
+---------------
+
+For each data line the total *T* is the sum of its 66 counts. A line with
+*T* = 0 is empty: its bit is set in CAL_EMPTY[s] and its offset is kept. For
+any other line the median *m* is the first count, taken in the order 64,
+0 to 63, 65, at which twice the running sum reaches *T*. The result is set as
+follows, where *o_ref* is CAL_OFS[s][0] during the pass.
+
+.. table:: Offset results
+
+   ================================= ================ ==================
+   Median *m*                        Result           Line in CAL_RANGE
+   ================================= ================ ==================
+   64 (early)                        63               set
+   65 (late)                         0                set
+   0 to 63, *o_ref + 31 - m* < 0     0                set
+   0 to 63, *o_ref + 31 - m* > 63    63               set
+   0 to 63, otherwise                *o_ref + 31 - m* clear
+   ================================= ================ ==================
+
+The load writes every non-empty data line's result as an APB write of
+CAL_OFS in the same cycle would, so deskew applies it at the next crossing
+start as in section 5.3. The reference line and empty lines keep their
+offsets. CAL_OFS[s][0] must not be written while a calibration runs.
+
+9.5 Histogram reads
+-------------------
+
+CAL_HIST can be read at any time, during and after a calibration. A read
+waits for a free cycle of the histogram RAM, which the increments of one
+pulse hold for up to 400 cycles, so ``o_pready`` may come that much later.
+Reset clears the histograms like a START.
+
+10. Register Map
+================
 
 Registers are 32 bits wide at byte addresses. Unlisted addresses and
 sector-indexed registers beyond the build's sectors answer with
@@ -362,7 +474,7 @@ sector-indexed registers beyond the build's sectors answer with
    CAL_EMPTY[s]      0x00050 + 4 s                      RO     0
    ERR_CNT[s][f]     0x00100 + 0x20 s + 4 f             RW     0
    CAL_OFS[s][l]     0x00400 + 0x80 s + 4 l             RW     32
-   CAL_HIST[s][l][b] 0x10000 + 0x4000 s + 0x200 l + 4 b RO     n/a
+   CAL_HIST[s][l][b] 0x10000 + 0x4000 s + 0x200 l + 4 b RO     0
    ================= ================================== ====== ===========
 
 The fields are listed below. Bits not listed read 0 and ignore writes.
@@ -386,7 +498,7 @@ The fields are listed below. Bits not listed read 0 and ignore writes.
    ASM_CFG       13:8    MERGE_DIST   merge distance in bins (32)
    EXT_CFG       3:0     MIN_WIDTH    minimum pulse width in bins (4)
    EXT_CFG       31:16   STUCK_LIMIT  high cycles before a line is stuck (960)
-   INJ_CFG       15:0    WIDTH        pulse width in cycles (8)
+   INJ_CFG       15:0    WIDTH        pulse width in cycles, 1 to PERIOD - 1; others refused (8)
    INJ_CFG       31:16   PERIOD       pulse period in cycles (480)
    INJ_CTRL      0       START        W, starts a train of COUNT pulses
    INJ_CTRL      1       STOP         W, ends the train after the current pulse
@@ -399,7 +511,7 @@ The fields are listed below. Bits not listed read 0 and ignore writes.
    CAL_CTRL      15:8    PULSES       number of pulses, 1 to 255
    CAL_STAT      0       BUSY         calibration running
    CAL_STAT      1       DONE         results valid
-   CAL_STAT      2       REFUSED      PERIOD under 256 cycles at start
+   CAL_STAT      2       REFUSED      the last START was refused (PERIOD or PULSES)
    CAL_STAT      3       RANGE        a line is out of range, see CAL_RANGE
    CAL_STAT      4       EMPTY        a line had no edges, see CAL_EMPTY
    CAL_STAT      31:16   SKIPS        reference edges not booked
@@ -416,9 +528,11 @@ The counter index *f* of ERR_CNT is 0 merged, 1 parity, 2 overflow,
 counter for the block, shown and cleared through every sector's block.
 CAL_HIST is indexed by data line *l* (1 to 23) and bin *b*: 0 to 63 count
 edges at line time minus reference time equal to *b - 31*, 64 counts earlier
-edges and 65 later ones.
+edges and 65 later ones. Line 0, lines above 23 and bins above 65 are
+unmapped. START and STOP read 0, and COUNT, MANUAL and PULSES read the value
+last written, whether or not the START was acted on.
 
-10. Reset
+11. Reset
 =========
 
 While ``i_rst_n`` is low no port accepts a transfer: ``o_valid``,
@@ -429,7 +543,7 @@ starts crossing 0 in the first cycle after reset. A reset between the two
 beats of a small-build word discards the word, and the first beat after
 reset is marked by ``o_first``.
 
-11. Errors
+12. Errors
 ==========
 
 Each error case and its outcome is listed below.
@@ -457,7 +571,7 @@ Each error case and its outcome is listed below.
    calibration reference with a close neighbour  not booked               SKIPS          none
    ============================================= ======================== ============== ============
 
-12. Concurrent Requests
+13. Concurrent Requests
 =======================
 
 Where two requests meet on one register or resource in the same cycle, the
@@ -484,7 +598,7 @@ outcome is as follows.
    ASM_CFG or EXT_CFG write under traffic        words in flight may use either value
    ============================================= =================================================
 
-13. Limits
+14. Limits
 ==========
 
 Words on one bus must be at least 5 ns apart, the rated spacing, for the

@@ -302,4 +302,76 @@ package dmp_pkg;
   localparam int APB_ADDR_W = 20;
   localparam int APB_DATA_W = 32;
 
+  // ---------------------------------------------------------------------------
+  // Injection and calibration
+  // ---------------------------------------------------------------------------
+  localparam int INJ_TIME_W = 16;
+  localparam int INJ_COUNT_W = 16;
+  localparam int CAL_PULSES_W = 8;
+  localparam int SKIPS_W = 16;
+  localparam int HIST_BIN_W = 7;
+  localparam int HIST_BINS = 66;
+  localparam int HIST_EARLY = 64;
+  localparam int HIST_LATE = 65;
+  localparam int HIST_CENTER = 31;
+  localparam int HIST_COUNT_W = 8;
+  localparam int HIST_WORD_W = 32;
+  localparam int HIST_WORDS_PER_LINE = 17;
+  localparam int LINE_W = 5;
+  localparam int CAL_MIN_PERIOD = 256;
+
+  function automatic int build_hist_words(build_e build);
+    return build_sectors(build) * NUM_DATA_LINES * HIST_WORDS_PER_LINE;
+  endfunction
+
+  function automatic int build_hist_depth(build_e build);
+    return (build == BUILD_SMALL) ? 512 : 2048;
+  endfunction
+
+  typedef struct packed {
+    logic [INJ_TIME_W-1:0] period;
+    logic [INJ_TIME_W-1:0] width;
+  } inj_cfg_t;
+
+  // INJ_CTRL and CAL_CTRL writes as they complete
+  typedef struct packed {
+    logic                   start;
+    logic                   stop;
+    logic [INJ_COUNT_W-1:0] count;
+  } inj_ctrl_t;
+
+  typedef struct packed {
+    logic                    start;
+    logic                    manual;
+    logic [CAL_PULSES_W-1:0] pulses;
+  } cal_ctrl_t;
+
+  typedef struct packed {
+    logic                   busy;
+    logic                   done;
+    logic [INJ_COUNT_W-1:0] sent;
+  } inj_stat_t;
+
+  typedef struct packed {
+    logic               busy;
+    logic               done;
+    logic               refused;
+    logic               range;
+    logic               empty;
+    logic [SKIPS_W-1:0] skips;
+  } cal_stat_t;
+
+  // CAL_HIST location
+  typedef struct packed {
+    logic [SECTOR_W-1:0]   sector;
+    logic [LINE_W-1:0]     line;
+    logic [HIST_BIN_W-1:0] bin;
+  } hist_loc_t;
+
+  // one booked word: the histogram bin of every data line
+  typedef struct packed {
+    logic [NUM_DATA_LINES-1:0]                 hit;
+    logic [NUM_DATA_LINES-1:0][HIST_BIN_W-1:0] bin;
+  } booking_t;
+
 endpackage

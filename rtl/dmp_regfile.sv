@@ -32,7 +32,26 @@ module dmp_regfile
     // status and counters
     input err_inc_t [NUM_SECTORS-1:0]                i_err_inc,
     input logic     [      INC_W-1:0]                i_late_inc,
-    input logic     [NUM_SECTORS-1:0][NUM_LINES-1:0] i_stuck
+    input logic     [NUM_SECTORS-1:0][NUM_LINES-1:0] i_stuck,
+
+    // injection and calibration engine
+    output inj_cfg_t                                         o_inj_cfg,
+    output logic                                             o_inj_ctrl_valid,
+    output inj_ctrl_t                                        o_inj_ctrl,
+    output logic                                             o_cal_ctrl_valid,
+    output cal_ctrl_t                                        o_cal_ctrl,
+    input  inj_stat_t                                        i_inj_stat,
+    input  cal_stat_t                                        i_cal_stat,
+    input  logic      [ NUM_SECTORS-1:0][NUM_DATA_LINES-1:0] i_cal_range,
+    input  logic      [ NUM_SECTORS-1:0][NUM_DATA_LINES-1:0] i_cal_empty,
+    input  logic                                             i_load_valid,
+    input  logic      [ NUM_SECTORS-1:0][     NUM_LINES-1:0] i_load_mask,
+    input  offsets_t  [ NUM_SECTORS-1:0]                     i_load_offsets,
+    output logic                                             o_hist_valid,
+    output hist_loc_t                                        o_hist_loc,
+    input  logic                                             i_hist_ready,
+    input  logic                                             i_hist_rd_valid,
+    input  logic      [HIST_COUNT_W-1:0]                     i_hist_rd_data
 );
 
   // ---------------------------------------------------------------------------
@@ -77,9 +96,8 @@ module dmp_regfile
     ERR_LOST     = 3'd5
   } err_field_e;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     REG_NONE,
-    REG_ENGINE,
     REG_ID,
     REG_BUILD,
     REG_MODE,
@@ -89,7 +107,15 @@ module dmp_regfile
     REG_EXT_CFG,
     REG_STUCK,
     REG_ERR_CNT,
-    REG_CAL_OFS
+    REG_CAL_OFS,
+    REG_INJ_CFG,
+    REG_INJ_CTRL,
+    REG_INJ_STAT,
+    REG_CAL_CTRL,
+    REG_CAL_STAT,
+    REG_CAL_RANGE,
+    REG_CAL_EMPTY,
+    REG_CAL_HIST
   } reg_e;
 
   // field positions
@@ -98,6 +124,19 @@ module dmp_regfile
   localparam int ASM_SPREAD_LSB = 4;
   localparam int ASM_MERGE_LSB = 8;
   localparam int EXT_STUCK_LSB = 16;
+  localparam int INJ_PERIOD_LSB = 16;
+  localparam int INJ_START_BIT = 0;
+  localparam int INJ_STOP_BIT = 1;
+  localparam int INJ_COUNT_LSB = 16;
+  localparam int STAT_BUSY_BIT = 0;
+  localparam int STAT_DONE_BIT = 1;
+  localparam int CAL_REFUSED_BIT = 2;
+  localparam int CAL_RANGE_BIT = 3;
+  localparam int CAL_EMPTY_BIT = 4;
+  localparam int STAT_COUNT_LSB = 16;
+  localparam int CAL_START_BIT = 0;
+  localparam int CAL_MANUAL_BIT = 1;
+  localparam int CAL_PULSES_LSB = 8;
 
   localparam logic [APB_DATA_W-1:0] BUILD_VALUE = {
     16'(build_ring_depth(BUILD)),
@@ -110,8 +149,9 @@ module dmp_regfile
   // ---------------------------------------------------------------------------
   // Access capture
   // ---------------------------------------------------------------------------
-  // The access phase is taken once and answered three cycles later. A setup
-  // phase that began in reset is answered like any other.
+  // The access phase is taken once and answered three cycles later, or once
+  // the engine returns the count for CAL_HIST. A setup phase that began in
+  // reset is answered like any other.
   logic                  busy_r;
   logic                  req_valid_r;
   logic                  req_write_r;
@@ -143,24 +183,30 @@ module dmp_regfile
   // ---------------------------------------------------------------------------
   // Address decode
   // ---------------------------------------------------------------------------
-  reg_e                  decode_reg;
-  logic [  SECTOR_W-1:0] decode_sector;
-  logic [LINE_IDX_W-1:0] decode_index;
-  logic                  sector_in_build;
-  logic [           2:0] addr_sector_wide;
+  reg_e                       decode_reg;
+  hist_loc_t                  decode_loc;
+  logic      [  SECTOR_W-1:0] decode_sector;
+  logic      [LINE_IDX_W-1:0] decode_index;
+  logic                       sector_in_build;
+  logic      [           2:0] addr_sector_wide;
 
   always_comb begin
     decode_reg       = REG_NONE;
     decode_sector    = '0;
     decode_index     = '0;
     addr_sector_wide = '0;
+    decode_loc       = '{sector: req_addr_r[15:14], line: req_addr_r[13:9], bin: req_addr_r[8:2]};
 
     if (req_addr_r[1:0] != 2'b00) begin
       decode_reg = REG_NONE;
     end else if (req_addr_r >= BASE_CAL_HIST) begin
       // CAL_HIST: 4 sectors of 0x4000 bytes, up to 0x1FFFF
       addr_sector_wide = {1'b0, req_addr_r[15:14]};
-      if (req_addr_r[APB_ADDR_W-1:16] == 4'h1) decode_reg = REG_ENGINE;
+      if ((req_addr_r[APB_ADDR_W-1:16] == 4'h1) && (decode_loc.line != '0) &&
+          (decode_loc.line <= LINE_W'(NUM_DATA_LINES)) &&
+          (decode_loc.bin < HIST_BIN_W'(HIST_BINS))) begin
+        decode_reg = REG_CAL_HIST;
+      end
     end else if ((req_addr_r & ~20'h001FF) == BASE_CAL_OFS) begin
       addr_sector_wide = {1'b0, req_addr_r[8:7]};
       decode_index     = req_addr_r[6:2];
@@ -171,13 +217,13 @@ module dmp_regfile
       if (req_addr_r[4:2] < FIELD_W'(ERR_FIELDS)) decode_reg = REG_ERR_CNT;
     end else if ((req_addr_r & ~20'h0000F) == BASE_CAL_RANGE) begin
       addr_sector_wide = {1'b0, req_addr_r[3:2]};
-      decode_reg       = REG_ENGINE;
+      decode_reg       = REG_CAL_RANGE;
     end else if ((req_addr_r & ~20'h0000F) == BASE_STUCK) begin
       addr_sector_wide = {1'b0, req_addr_r[3:2]};
       decode_reg       = REG_STUCK;
     end else if ((req_addr_r & ~20'h0000F) == BASE_CAL_EMPTY) begin
       addr_sector_wide = {1'b0, req_addr_r[3:2]};
-      decode_reg       = REG_ENGINE;
+      decode_reg       = REG_CAL_EMPTY;
     end else begin
       unique case (req_addr_r)
         ADDR_ID:       decode_reg = REG_ID;
@@ -187,11 +233,11 @@ module dmp_regfile
         ADDR_TRG_CFG:  decode_reg = REG_TRG_CFG;
         ADDR_ASM_CFG:  decode_reg = REG_ASM_CFG;
         ADDR_EXT_CFG:  decode_reg = REG_EXT_CFG;
-        ADDR_INJ_CFG:  decode_reg = REG_ENGINE;
-        ADDR_INJ_CTRL: decode_reg = REG_ENGINE;
-        ADDR_INJ_STAT: decode_reg = REG_ENGINE;
-        ADDR_CAL_CTRL: decode_reg = REG_ENGINE;
-        ADDR_CAL_STAT: decode_reg = REG_ENGINE;
+        ADDR_INJ_CFG:  decode_reg = REG_INJ_CFG;
+        ADDR_INJ_CTRL: decode_reg = REG_INJ_CTRL;
+        ADDR_INJ_STAT: decode_reg = REG_INJ_STAT;
+        ADDR_CAL_CTRL: decode_reg = REG_CAL_CTRL;
+        ADDR_CAL_STAT: decode_reg = REG_CAL_STAT;
         default:       decode_reg = REG_NONE;
       endcase
     end
@@ -212,6 +258,11 @@ module dmp_regfile
   logic     [ MERGE_DIST_W-1:0]                                merge_dist_r;
   logic     [  MIN_WIDTH_W-1:0]                                min_width_r;
   logic     [STUCK_LIMIT_W-1:0]                                stuck_limit_r;
+  logic     [   INJ_TIME_W-1:0]                                inj_width_r;
+  logic     [   INJ_TIME_W-1:0]                                inj_period_r;
+  logic     [  INJ_COUNT_W-1:0]                                inj_count_r;
+  logic                                                        cal_manual_r;
+  logic     [ CAL_PULSES_W-1:0]                                cal_pulses_r;
   offsets_t [  NUM_SECTORS-1:0]                                offsets_r;
   logic     [  NUM_SECTORS-1:0][ERR_FIELDS-1:0][COUNTER_W-1:0] count;
 
@@ -228,8 +279,8 @@ module dmp_regfile
   always_comb begin
     small_data = '0;
     unique case (decode_reg)
-      REG_ID:    small_data = ID_VALUE;
-      REG_BUILD: small_data = BUILD_VALUE;
+      REG_ID:       small_data = ID_VALUE;
+      REG_BUILD:    small_data = BUILD_VALUE;
       REG_MODE: begin
         small_data[1:0]              = mode_shown;
         small_data[MODE_PENDING_BIT] = i_mode.pending;
@@ -252,7 +303,39 @@ module dmp_regfile
           if (decode_sector == SECTOR_W'(s)) small_data[NUM_LINES-1:0] = i_stuck[s];
         end
       end
-      default:   small_data = '0;
+      REG_INJ_CFG: begin
+        small_data[INJ_TIME_W-1:0]             = inj_width_r;
+        small_data[INJ_PERIOD_LSB+:INJ_TIME_W] = inj_period_r;
+      end
+      REG_INJ_CTRL: small_data[INJ_COUNT_LSB+:INJ_COUNT_W] = inj_count_r;
+      REG_INJ_STAT: begin
+        small_data[STAT_BUSY_BIT]               = i_inj_stat.busy;
+        small_data[STAT_DONE_BIT]               = i_inj_stat.done;
+        small_data[STAT_COUNT_LSB+:INJ_COUNT_W] = i_inj_stat.sent;
+      end
+      REG_CAL_CTRL: begin
+        small_data[CAL_MANUAL_BIT]               = cal_manual_r;
+        small_data[CAL_PULSES_LSB+:CAL_PULSES_W] = cal_pulses_r;
+      end
+      REG_CAL_STAT: begin
+        small_data[STAT_BUSY_BIT]           = i_cal_stat.busy;
+        small_data[STAT_DONE_BIT]           = i_cal_stat.done;
+        small_data[CAL_REFUSED_BIT]         = i_cal_stat.refused;
+        small_data[CAL_RANGE_BIT]           = i_cal_stat.range;
+        small_data[CAL_EMPTY_BIT]           = i_cal_stat.empty;
+        small_data[STAT_COUNT_LSB+:SKIPS_W] = i_cal_stat.skips;
+      end
+      REG_CAL_RANGE: begin
+        for (int s = 0; s < NUM_SECTORS; s++) begin
+          if (decode_sector == SECTOR_W'(s)) small_data[NUM_LINES-1:1] = i_cal_range[s];
+        end
+      end
+      REG_CAL_EMPTY: begin
+        for (int s = 0; s < NUM_SECTORS; s++) begin
+          if (decode_sector == SECTOR_W'(s)) small_data[NUM_LINES-1:1] = i_cal_empty[s];
+        end
+      end
+      default:      small_data = '0;
     endcase
   end
 
@@ -276,21 +359,35 @@ module dmp_regfile
   // ---------------------------------------------------------------------------
   // Second stage, group select and refusals
   // ---------------------------------------------------------------------------
-  logic                  stage_valid_r;
-  logic                  stage_write_r;
-  reg_e                  stage_reg_r;
-  logic [  SECTOR_W-1:0] stage_sector_r;
-  logic [LINE_IDX_W-1:0] stage_index_r;
-  logic [APB_DATA_W-1:0] stage_wdata_r;
-  logic [APB_DATA_W-1:0] stage_small_r;
-  logic [APB_DATA_W-1:0] stage_err_r;
-  logic [  OFFSET_W-1:0] stage_offset_r;
+  logic                       stage_valid_r;
+  logic                       stage_write_r;
+  reg_e                       stage_reg_r;
+  hist_loc_t                  stage_loc_r;
+  logic      [  SECTOR_W-1:0] stage_sector_r;
+  logic      [LINE_IDX_W-1:0] stage_index_r;
+  logic      [APB_DATA_W-1:0] stage_wdata_r;
+  logic      [APB_DATA_W-1:0] stage_small_r;
+  logic      [APB_DATA_W-1:0] stage_err_r;
+  logic      [  OFFSET_W-1:0] stage_offset_r;
+
+  // A CAL_HIST read holds this stage until the engine returns the count.
+  logic                       hist_read;
+  logic                       hist_sent_r;
+  logic                       stage_go;
+
+  assign hist_read    = stage_valid_r && !stage_write_r && (stage_reg_r == REG_CAL_HIST);
+  assign stage_go     = stage_valid_r && (!hist_read || i_hist_rd_valid);
+  assign o_hist_valid = hist_read && !hist_sent_r;
+  assign o_hist_loc   = stage_loc_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stage_valid_r <= 1'b0;
+      hist_sent_r   <= 1'b0;
     end else begin
-      stage_valid_r <= req_valid_r;
+      stage_valid_r <= req_valid_r || (stage_valid_r && !stage_go);
+      if (stage_go) hist_sent_r <= 1'b0;
+      else if (o_hist_valid && i_hist_ready) hist_sent_r <= 1'b1;
     end
   end
 
@@ -298,6 +395,7 @@ module dmp_regfile
     if (req_valid_r) begin
       stage_write_r  <= req_write_r;
       stage_reg_r    <= decode_reg;
+      stage_loc_r    <= decode_loc;
       stage_sector_r <= decode_sector;
       stage_index_r  <= decode_index;
       stage_wdata_r  <= req_wdata_r;
@@ -312,16 +410,21 @@ module dmp_regfile
   logic [ LATENCY_W-1:0] wr_latency;
   logic [  WINDOW_W-1:0] wr_window;
   logic [           1:0] wr_mode;
+  logic [INJ_TIME_W-1:0] wr_inj_width;
+  logic [INJ_TIME_W-1:0] wr_inj_period;
 
   assign wr_latency = stage_wdata_r[LATENCY_W-1:0];
   assign wr_window  = stage_wdata_r[TRG_WINDOW_LSB+:WINDOW_W];
   assign wr_mode    = stage_wdata_r[1:0];
+  assign wr_inj_width  = stage_wdata_r[INJ_TIME_W-1:0];
+  assign wr_inj_period = stage_wdata_r[INJ_PERIOD_LSB+:INJ_TIME_W];
 
   always_comb begin
     unique case (stage_reg_r)
-      REG_ERR_CNT: read_data = stage_err_r;
-      REG_CAL_OFS: read_data = APB_DATA_W'(stage_offset_r);
-      default:     read_data = stage_small_r;
+      REG_ERR_CNT:  read_data = stage_err_r;
+      REG_CAL_OFS:  read_data = APB_DATA_W'(stage_offset_r);
+      REG_CAL_HIST: read_data = APB_DATA_W'(i_hist_rd_data);
+      default:      read_data = stage_small_r;
     endcase
   end
 
@@ -330,7 +433,7 @@ module dmp_regfile
   always_comb begin
     refuse = 1'b0;
     unique case (stage_reg_r)
-      REG_NONE, REG_ENGINE: refuse = 1'b1;
+      REG_NONE: refuse = 1'b1;
       REG_MODE: begin
         if (stage_write_r) begin
           if (i_mode.pending) refuse = 1'b1;
@@ -345,7 +448,12 @@ module dmp_regfile
           if ((wr_window == '0) || (wr_window > WINDOW_W'(MAX_WINDOW))) refuse = 1'b1;
         end
       end
-      default: refuse = 1'b0;
+      REG_INJ_CFG: begin
+        if (stage_write_r && ((wr_inj_width == '0) || (wr_inj_width >= wr_inj_period))) begin
+          refuse = 1'b1;
+        end
+      end
+      default:  refuse = 1'b0;
     endcase
   end
 
@@ -369,15 +477,15 @@ module dmp_regfile
       resp_write_r <= 1'b0;
       resp_reg_r   <= REG_NONE;
     end else begin
-      ready_r      <= stage_valid_r;
-      error_r      <= stage_valid_r && refuse;
-      resp_write_r <= stage_valid_r && stage_write_r;
+      ready_r      <= stage_go;
+      error_r      <= stage_go && refuse;
+      resp_write_r <= stage_go && stage_write_r;
       resp_reg_r   <= stage_reg_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (stage_valid_r) begin
+    if (stage_go) begin
       rdata_r       <= (stage_write_r || refuse) ? '0 : read_data;
       resp_sector_r <= stage_sector_r;
       resp_index_r  <= stage_index_r;
@@ -385,20 +493,29 @@ module dmp_regfile
     end
   end
 
-  assign respond         = ready_r;
-  assign write_fire      = ready_r && resp_write_r && !error_r;
+  assign respond           = ready_r;
+  assign write_fire        = ready_r && resp_write_r && !error_r;
 
   // gated so that the first cycle of a reset already shows no response
-  assign o_pready        = ready_r && i_rst_n;
-  assign o_pslverr       = error_r && i_rst_n;
-  assign o_prdata        = rdata_r;
+  assign o_pready          = ready_r && i_rst_n;
+  assign o_pslverr         = error_r && i_rst_n;
+  assign o_prdata          = rdata_r;
 
   // ---------------------------------------------------------------------------
   // Write effects, in the response cycle
   // ---------------------------------------------------------------------------
-  assign o_bc_rst        = write_fire && (resp_reg_r == REG_BC_RST);
-  assign o_mode_wr_valid = write_fire && (resp_reg_r == REG_MODE);
-  assign o_mode_wr       = mode_e'(resp_wdata_r[1:0]);
+  assign o_bc_rst          = write_fire && (resp_reg_r == REG_BC_RST);
+  assign o_mode_wr_valid   = write_fire && (resp_reg_r == REG_MODE);
+  assign o_mode_wr         = mode_e'(resp_wdata_r[1:0]);
+
+  assign o_inj_ctrl_valid  = write_fire && (resp_reg_r == REG_INJ_CTRL);
+  assign o_inj_ctrl.start  = resp_wdata_r[INJ_START_BIT];
+  assign o_inj_ctrl.stop   = resp_wdata_r[INJ_STOP_BIT];
+  assign o_inj_ctrl.count  = resp_wdata_r[INJ_COUNT_LSB+:INJ_COUNT_W];
+  assign o_cal_ctrl_valid  = write_fire && (resp_reg_r == REG_CAL_CTRL);
+  assign o_cal_ctrl.start  = resp_wdata_r[CAL_START_BIT];
+  assign o_cal_ctrl.manual = resp_wdata_r[CAL_MANUAL_BIT];
+  assign o_cal_ctrl.pulses = resp_wdata_r[CAL_PULSES_LSB+:CAL_PULSES_W];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -409,6 +526,11 @@ module dmp_regfile
       merge_dist_r  <= MERGE_DIST_W'(32);
       min_width_r   <= MIN_WIDTH_W'(4);
       stuck_limit_r <= STUCK_LIMIT_W'(960);
+      inj_width_r   <= INJ_TIME_W'(8);
+      inj_period_r  <= INJ_TIME_W'(480);
+      inj_count_r   <= '0;
+      cal_manual_r  <= 1'b0;
+      cal_pulses_r  <= '0;
     end else if (write_fire) begin
       unique case (resp_reg_r)
         REG_TRG_CFG: begin
@@ -423,6 +545,15 @@ module dmp_regfile
         REG_EXT_CFG: begin
           min_width_r   <= resp_wdata_r[MIN_WIDTH_W-1:0];
           stuck_limit_r <= resp_wdata_r[EXT_STUCK_LSB+:STUCK_LIMIT_W];
+        end
+        REG_INJ_CFG: begin
+          inj_width_r  <= resp_wdata_r[INJ_TIME_W-1:0];
+          inj_period_r <= resp_wdata_r[INJ_PERIOD_LSB+:INJ_TIME_W];
+        end
+        REG_INJ_CTRL: inj_count_r <= o_inj_ctrl.count;
+        REG_CAL_CTRL: begin
+          cal_manual_r <= o_cal_ctrl.manual;
+          cal_pulses_r <= o_cal_ctrl.pulses;
         end
         default: ;
       endcase
@@ -439,7 +570,10 @@ module dmp_regfile
     o_cfg.window      = window_r;
   end
 
-  // deskew offsets
+  assign o_inj_cfg.width  = inj_width_r;
+  assign o_inj_cfg.period = inj_period_r;
+
+  // deskew offsets, an APB write wins over a calibration load
   for (genvar s = 0; s < NUM_SECTORS; s++) begin : g_offsets
     for (genvar line = 0; line < NUM_LINES; line++) begin : g_line
       always_ff @(posedge i_clk) begin
@@ -448,6 +582,8 @@ module dmp_regfile
         end else if (write_fire && (resp_reg_r == REG_CAL_OFS) &&
                      (resp_sector_r == SECTOR_W'(s)) && (resp_index_r == LINE_IDX_W'(line))) begin
           offsets_r[s][line] <= resp_wdata_r[OFFSET_W-1:0];
+        end else if (i_load_valid && i_load_mask[s][line]) begin
+          offsets_r[s][line] <= i_load_offsets[s][line];
         end
       end
     end
@@ -537,7 +673,16 @@ module dmp_regfile
 
   a_strobes_with_pready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_bc_rst || o_mode_wr_valid) |-> (o_pready && !o_pslverr && i_pwrite));
+    (o_bc_rst || o_mode_wr_valid || o_inj_ctrl_valid || o_cal_ctrl_valid) |->
+      (o_pready && !o_pslverr && i_pwrite));
+
+  a_inj_cfg_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (inj_width_r != '0) && (inj_width_r < inj_period_r));
+
+  a_hist_one_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_hist_valid && i_hist_ready) |=> !o_hist_valid);
 
   a_no_write_while_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,0 +1,15 @@
+/* =============================================================================
+ * regs_check.c : compile-time checks of the register header
+ * ============================================================================= */
+
+#include "dmp_eoc_regs.h"
+
+_Static_assert(DMP_CAL_STAT == 0x0002Cu, "CAL_STAT address");
+_Static_assert(DMP_CAL_EMPTY(3) == 0x0005Cu, "CAL_EMPTY stride");
+_Static_assert(DMP_ERR_CNT(3, DMP_ERR_LOST) == 0x00174u, "ERR_CNT strides");
+_Static_assert(DMP_CAL_OFS(3, 23) == 0x005DCu, "CAL_OFS strides");
+_Static_assert(DMP_CAL_HIST(3, 23, DMP_HIST_LATE) == 0x1EF04u, "CAL_HIST strides");
+_Static_assert(DMP_CAL_HIST(0, 1, 0) == 0x10200u, "first CAL_HIST word");
+_Static_assert((DMP_INJ_CFG_RESET & DMP_INJ_CFG_PERIOD_MASK) >> DMP_INJ_CFG_PERIOD_SHIFT == 480u,
+               "INJ_CFG period reset");
+_Static_assert((DMP_CAL_CTRL_PULSES_MASK >> DMP_CAL_CTRL_PULSES_SHIFT) == 255u, "PULSES width");
