@@ -81,6 +81,17 @@ module dmp_eoc
   logic [NUM_SECTORS-1:0]                rd_pop;
   logic [NUM_SECTORS-1:0]                evict_drop;
 
+  logic                                  job_valid;
+  trig_job_t                             job;
+  logic                                  job_ready;
+  logic                                  job_done;
+  logic                                  hold_valid;
+  seq_t                                  hold_seq;
+  logic                                  trig_lost;
+  logic [INC_W-1:0]                      matcher_late_inc;
+  logic [INC_W-1:0]                      builder_late_inc;
+  logic [INC_W-1:0]                      late_inc;
+
   // ---------------------------------------------------------------------------
   // Time base and mode sequencing
   // ---------------------------------------------------------------------------
@@ -201,6 +212,8 @@ module dmp_eoc
       .i_close_valid (close_valid),
       .i_close_first (close_first),
       .i_close_xing  (close_xing),
+      .i_hold_valid  (hold_valid),
+      .i_hold_seq    (hold_seq),
       .o_wm          (wm[s]),
       .o_live        (live[s]),
       .i_rq_valid    (rq_valid[s]),
@@ -218,6 +231,31 @@ module dmp_eoc
   end
 
   // ---------------------------------------------------------------------------
+  // Trigger matcher
+  // ---------------------------------------------------------------------------
+  dmp_trigger_matcher #(
+    .BUILD(BUILD)
+  ) u_matcher (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_trig      (i_trig),
+    .i_trig_id   (i_trig_id),
+    .i_now       (now),
+    .i_mode      (mode),
+    .i_cfg       (cfg),
+    .i_wm        (wm),
+    .i_live      (live),
+    .o_job_valid (job_valid),
+    .o_job       (job),
+    .i_job_ready (job_ready),
+    .i_job_done  (job_done),
+    .o_hold_valid(hold_valid),
+    .o_hold_seq  (hold_seq),
+    .o_trig_lost (trig_lost),
+    .o_late_inc  (matcher_late_inc)
+  );
+
+  // ---------------------------------------------------------------------------
   // Event builder and output
   // ---------------------------------------------------------------------------
   dmp_event_builder #(
@@ -228,6 +266,12 @@ module dmp_eoc
     .i_mode         (mode),
     .i_wm           (wm),
     .i_live         (live),
+    .i_job_valid    (job_valid),
+    .i_job          (job),
+    .o_job_ready    (job_ready),
+    .o_job_done     (job_done),
+    .i_trig_lost    (trig_lost),
+    .o_late_inc     (builder_late_inc),
     .o_rq_valid     (rq_valid),
     .o_rq           (rq),
     .i_rq_ready     (rq_ready),
@@ -249,6 +293,60 @@ module dmp_eoc
     .o_first        (o_first),
     .o_valid        (o_valid),
     .i_ready        (i_ready)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Injection and calibration
+  // ---------------------------------------------------------------------------
+  edges_t [NUM_SECTORS-1:0]                     raw_edges;
+  inj_cfg_t                                     inj_cfg;
+  logic                                         inj_ctrl_valid;
+  inj_ctrl_t                                    inj_ctrl;
+  logic                                         cal_ctrl_valid;
+  cal_ctrl_t                                    cal_ctrl;
+  inj_stat_t                                    inj_stat;
+  cal_stat_t                                    cal_stat;
+  logic [NUM_SECTORS-1:0][NUM_DATA_LINES-1:0]   cal_range;
+  logic [NUM_SECTORS-1:0][NUM_DATA_LINES-1:0]   cal_empty;
+  logic                                         load_valid;
+  logic [NUM_SECTORS-1:0][NUM_LINES-1:0]        load_mask;
+  offsets_t [NUM_SECTORS-1:0]                   load_offsets;
+  logic                                         hist_valid;
+  hist_loc_t                                    hist_loc;
+  logic                                         hist_ready;
+  logic                                         hist_rd_valid;
+  logic [HIST_COUNT_W-1:0]                      hist_rd_data;
+
+  for (genvar s = 0; s < NUM_SECTORS; s++) begin : g_raw_edges
+    assign raw_edges[s] = g_sector[s].ext_edges;
+  end
+
+  dmp_inj_cal #(
+    .BUILD(BUILD)
+  ) u_inj_cal (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_edges         (raw_edges),
+    .i_xing_first    (xing_first),
+    .i_inj_cfg       (inj_cfg),
+    .i_inj_ctrl_valid(inj_ctrl_valid),
+    .i_inj_ctrl      (inj_ctrl),
+    .i_cal_ctrl_valid(cal_ctrl_valid),
+    .i_cal_ctrl      (cal_ctrl),
+    .o_inj_stat      (inj_stat),
+    .o_cal_stat      (cal_stat),
+    .o_cal_range     (cal_range),
+    .o_cal_empty     (cal_empty),
+    .i_offsets       (offsets),
+    .o_load_valid    (load_valid),
+    .o_load_mask     (load_mask),
+    .o_load_offsets  (load_offsets),
+    .i_hist_valid    (hist_valid),
+    .i_hist_loc      (hist_loc),
+    .o_hist_ready    (hist_ready),
+    .o_hist_rd_valid (hist_rd_valid),
+    .o_hist_rd_data  (hist_rd_data),
+    .o_inj           (o_inj)
   );
 
   // ---------------------------------------------------------------------------
@@ -274,14 +372,28 @@ module dmp_eoc
     .o_mode_wr      (mode_wr),
     .i_mode         (mode),
     .i_err_inc      (err_inc),
-    .i_late_inc     ('0),
-    .i_stuck        (stuck)
+    .i_late_inc     (late_inc),
+    .i_stuck        (stuck),
+    .o_inj_cfg       (inj_cfg),
+    .o_inj_ctrl_valid(inj_ctrl_valid),
+    .o_inj_ctrl      (inj_ctrl),
+    .o_cal_ctrl_valid(cal_ctrl_valid),
+    .o_cal_ctrl      (cal_ctrl),
+    .i_inj_stat      (inj_stat),
+    .i_cal_stat      (cal_stat),
+    .i_cal_range     (cal_range),
+    .i_cal_empty     (cal_empty),
+    .i_load_valid    (load_valid),
+    .i_load_mask     (load_mask),
+    .i_load_offsets  (load_offsets),
+    .o_hist_valid    (hist_valid),
+    .o_hist_loc      (hist_loc),
+    .i_hist_ready    (hist_ready),
+    .i_hist_rd_valid (hist_rd_valid),
+    .i_hist_rd_data  (hist_rd_data)
   );
 
-  // injection engine absent, output held low
-  assign o_inj = 1'b0;
-
-  logic unused_trig;
-  assign unused_trig = ^{i_trig, i_trig_id};
+  // late triggers of both units, at most 22 in one cycle
+  assign late_inc = matcher_late_inc + builder_late_inc;
 
 endmodule

@@ -16,6 +16,14 @@ module dmp_event_builder
     input seq_t        [NUM_SECTORS-1:0] i_wm,
     input seq_t        [NUM_SECTORS-1:0] i_live,
 
+    // trigger matcher
+    input  logic                  i_job_valid,
+    input  trig_job_t             i_job,
+    output logic                  o_job_ready,
+    output logic                  o_job_done,
+    input  logic                  i_trig_lost,
+    output logic      [INC_W-1:0] o_late_inc,
+
     // latency buffer read side
     output logic       [NUM_SECTORS-1:0] o_rq_valid,
     output read_req_t                    o_rq,
@@ -54,21 +62,32 @@ module dmp_event_builder
   typedef logic [MAX_SECTORS-1:0] sector_mask_t;
   typedef logic [SECTOR_W-1:0] sector_t;
   typedef logic [MAX_SECTORS-1:0][COUNT_W-1:0] counts_t;
+  typedef logic [WIN_IDX_W-1:0] win_idx_t;
 
   // A crossing job asks for one header and the records of the sectors in its
-  // mask. The stream walk pushes one job per stream crossing.
+  // mask. The stream walk pushes one job per stream crossing, a trigger one
+  // job per window crossing, or a single header job when it timed out.
   typedef struct packed {
     xing_t        xing;
     header_t      hdr;
+    bcid_t        trig_bcid;
     logic         bcid_lookup;
     logic         hdr_always;
+    logic         window;
+    logic         trig_end;
     sector_mask_t sectors;
   } job_t;
 
-  // A gathered job, ready to be sent
+  // A gathered job, ready to be sent. Records of a discarded job are popped
+  // and not sent.
   typedef struct packed {
     xing_t        xing;
     header_t      hdr;
+    logic         hdr_valid;
+    logic         discard;
+    logic         window;
+    logic         trig_end;
+    bcid_t        trig_bcid;
     sector_mask_t nonempty;
     sector_t      first;
     counts_t      counts;
@@ -112,15 +131,29 @@ module dmp_event_builder
   // ---------------------------------------------------------------------------
   // Crossing walk
   // ---------------------------------------------------------------------------
-  xing_t walk_r;
-  xing_t walk_nxt;
-  logic  walk_closed;
-  logic  walk_stream;
-  logic  issue;
-  logic  walk_step;
-  logic  job_push;
-  job_t  job_in;
-  logic  job_full;
+  xing_t     walk_r;
+  xing_t     walk_nxt;
+  logic      walk_closed;
+  logic      walk_stream;
+  logic      walk_triggered;
+  logic      port_ready;
+  logic      stream_issue;
+  logic      issue;
+  logic      walk_step;
+  logic      job_push;
+  job_t      job_in;
+  logic      job_full;
+
+  logic      trig_busy_r;
+  trig_job_t trig_r;
+  xing_t     trig_xing_r;
+  win_idx_t  trig_idx_r;
+  logic      trig_issue;
+  logic      trig_timeout_push;
+  logic      trig_step;
+  logic      trig_last;
+  logic      trig_end;
+  logic      job_accept;
 
   always_comb begin
     walk_closed = 1'b1;
@@ -129,13 +162,17 @@ module dmp_event_builder
     end
   end
 
-  assign walk_stream = (mode_of(i_mode, walk_r.seq) == MODE_STREAM);
+  assign walk_stream    = (mode_of(i_mode, walk_r.seq) == MODE_STREAM);
+  assign walk_triggered = (mode_of(i_mode, walk_r.seq) == MODE_TRIGGERED);
 
   // Requests go to every sector and the crossing table in one cycle, so the
-  // replies of all of them stay in job order.
-  assign issue       = walk_closed && walk_stream && (&i_rq_ready) && i_xtab_rd_ready && !job_full;
-  assign walk_step   = issue || (walk_closed && !walk_stream);
-  assign walk_nxt    = walk_step ? xing_next(BUILD, walk_r) : walk_r;
+  // replies of all of them stay in job order. A trigger already taken
+  // finishes before the walk streams again after a mode change.
+  assign port_ready     = (&i_rq_ready) && i_xtab_rd_ready && !job_full;
+  assign stream_issue   = walk_closed && walk_stream && !trig_busy_r && port_ready;
+  assign issue          = stream_issue || trig_issue;
+  assign walk_step      = stream_issue || (walk_closed && !walk_stream);
+  assign walk_nxt       = walk_step ? xing_next(BUILD, walk_r) : walk_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -145,23 +182,73 @@ module dmp_event_builder
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Trigger expansion
+  // ---------------------------------------------------------------------------
+  // Triggers are taken only while the walk is in a triggered crossing, so
+  // their output follows every stream crossing before the mode boundary.
+  assign trig_issue        = trig_busy_r && !trig_r.timeout && port_ready;
+  assign trig_timeout_push = trig_busy_r && trig_r.timeout && !job_full;
+  assign trig_step         = trig_issue || trig_timeout_push;
+  assign trig_last         = trig_r.timeout || (trig_idx_r == trig_r.last_idx);
+  assign trig_end          = trig_step && trig_last;
+  assign o_job_ready       = walk_triggered && (!trig_busy_r || trig_end);
+  assign job_accept        = i_job_valid && o_job_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      trig_busy_r <= 1'b0;
+      trig_idx_r  <= '0;
+    end else if (job_accept) begin
+      trig_busy_r <= 1'b1;
+      trig_idx_r  <= '0;
+    end else if (trig_end) begin
+      trig_busy_r <= 1'b0;
+    end else if (trig_step) begin
+      trig_idx_r <= trig_idx_r + win_idx_t'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (job_accept) begin
+      trig_r      <= i_job;
+      trig_xing_r <= i_job.first;
+    end else if (trig_step) begin
+      trig_xing_r <= xing_next(BUILD, trig_xing_r);
+    end
+  end
+
   assign o_rq_valid      = {NUM_SECTORS{issue}};
-  assign o_rq.xing       = walk_r;
-  assign o_rq.keep       = 1'b0;
+  assign o_rq.xing       = trig_busy_r ? trig_xing_r : walk_r;
+  assign o_rq.keep       = trig_busy_r;
   assign o_xtab_rd_valid = issue;
-  assign o_xtab_rd_slot  = walk_r.slot;
+  assign o_xtab_rd_slot  = o_rq.xing.slot;
   assign o_walk_seq      = walk_r.seq;
 
   always_comb begin
-    job_in             = '0;
-    job_in.xing        = walk_r;
-    job_in.hdr.kind    = HDR_XING;
-    job_in.bcid_lookup = 1'b1;
-    job_in.hdr_always  = 1'b0;
-    job_in.sectors     = sectors_built;
+    job_in = '0;
+    if (trig_busy_r) begin
+      job_in.xing        = trig_xing_r;
+      job_in.hdr.kind    = trig_r.timeout ? HDR_TIMEOUT : HDR_TRIGGER;
+      job_in.hdr.bcid    = trig_r.bcid;
+      job_in.hdr.trig_id = trig_r.id;
+      job_in.hdr.win_idx = trig_r.timeout ? '0 : trig_idx_r;
+      job_in.trig_bcid   = trig_r.bcid;
+      job_in.bcid_lookup = !trig_r.timeout;
+      job_in.hdr_always  = 1'b1;
+      job_in.window      = !trig_r.timeout;
+      job_in.trig_end    = trig_last;
+      job_in.sectors     = trig_r.timeout ? '0 : sectors_built;
+    end else begin
+      job_in.xing        = walk_r;
+      job_in.hdr.kind    = HDR_XING;
+      job_in.bcid_lookup = 1'b1;
+      job_in.hdr_always  = 1'b0;
+      job_in.sectors     = sectors_built;
+    end
   end
 
-  assign job_push = issue;
+  assign job_push = issue || trig_timeout_push;
 
   // ---------------------------------------------------------------------------
   // Job and BCID queues
@@ -218,20 +305,27 @@ module dmp_event_builder
   logic  bcid_ready;
   logic  gather;
   logic  any_overflow;
+  logic  any_evicted;
+  logic  abort;
   logic  send_header;
   emit_t emit_in;
   logic  emit_push;
   logic  emit_full;
   logic  drop_r;
+  logic  trig_lost_r;
+  logic  abort_r;
+  logic  late_r;
 
   always_comb begin
     desc_ready   = 1'b1;
     any_overflow = 1'b0;
+    any_evicted  = 1'b0;
     emit_in      = '0;
     for (int s = MAX_SECTORS - 1; s >= 0; s--) begin
       if (job_head.sectors[s]) begin
         if (!desc_valid_all[s]) desc_ready = 1'b0;
         if (desc_all[s].overflow) any_overflow = 1'b1;
+        if (desc_all[s].evicted) any_evicted = 1'b1;
         emit_in.counts[s] = desc_all[s].count;
         if (desc_all[s].count != '0) begin
           emit_in.nonempty[s] = 1'b1;
@@ -240,30 +334,62 @@ module dmp_event_builder
       end
     end
 
-    emit_in.xing               = job_head.xing;
-    emit_in.hdr                = job_head.hdr;
-    emit_in.hdr.flags.overflow = job_head.hdr.flags.overflow | any_overflow;
-    emit_in.hdr.flags.drop     = drop_r;
+    send_header                 = job_head.hdr_always || any_overflow || (emit_in.nonempty != '0);
+    abort                       = job_head.window && (abort_r || any_evicted);
+
+    emit_in.xing                = job_head.xing;
+    emit_in.hdr                 = job_head.hdr;
+    emit_in.hdr.flags.overflow  = job_head.hdr.flags.overflow | any_overflow;
+    emit_in.hdr.flags.drop      = drop_r;
+    emit_in.hdr.flags.trig_lost = trig_lost_r;
     if (job_head.bcid_lookup) emit_in.hdr.bcid = bcid_head;
+    emit_in.hdr_valid = send_header;
+    emit_in.trig_end  = job_head.trig_end;
+    emit_in.window    = job_head.window;
+    emit_in.trig_bcid = job_head.trig_bcid;
+
+    // An evicted window crossing ends its trigger with one timeout header,
+    // and the records still due for that trigger are discarded.
+    if (abort) begin
+      emit_in.discard            = 1'b1;
+      emit_in.hdr_valid          = job_head.trig_end;
+      emit_in.hdr.kind           = HDR_TIMEOUT;
+      emit_in.hdr.bcid           = job_head.trig_bcid;
+      emit_in.hdr.win_idx        = '0;
+      emit_in.hdr.flags.overflow = 1'b0;
+    end
   end
 
   assign bcid_ready   = !job_head.bcid_lookup || !bcid_empty;
   assign gather       = !job_empty && desc_ready && bcid_ready && !emit_full;
-  assign send_header  = job_head.hdr_always || any_overflow || (emit_in.nonempty != '0);
 
   assign job_pop      = gather;
   assign bcid_pop     = gather && job_head.bcid_lookup;
   assign desc_pop_all = gather ? job_head.sectors : '0;
-  assign emit_push    = gather && send_header;
+  assign emit_push    = gather && (emit_in.hdr_valid || (emit_in.nonempty != '0));
 
-  // drop flag, cleared by the header that carries it
+  // drop and trigger-lost flags, cleared by the header that carries them
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      drop_r <= 1'b0;
+      drop_r      <= 1'b0;
+      trig_lost_r <= 1'b0;
     end else begin
-      drop_r <= (drop_r && !emit_push) || (|i_evict_drop);
+      drop_r      <= (drop_r && !(emit_push && emit_in.hdr_valid)) || (|i_evict_drop);
+      trig_lost_r <= (trig_lost_r && !(emit_push && emit_in.hdr_valid)) || i_trig_lost;
     end
   end
+
+  // trigger readout cut short by eviction
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      abort_r <= 1'b0;
+      late_r  <= 1'b0;
+    end else begin
+      late_r <= gather && abort && job_head.trig_end;
+      if (gather && job_head.window) abort_r <= abort && !job_head.trig_end;
+    end
+  end
+
 
   // ---------------------------------------------------------------------------
   // Word emission
@@ -303,6 +429,71 @@ module dmp_event_builder
 
   assign emit_head = emit_t'(emit_head_bits);
 
+  // A window crossing can be evicted after its lookup while the output is
+  // stalled. It is checked again before its header leaves, and from there on
+  // its trigger is cut short as at the lookup. Flags of a header dropped this
+  // way move to the next header.
+  logic    emit_gone;
+  logic    emit_abort;
+  logic    emit_discard;
+  logic    emit_hdr_valid;
+  header_t emit_hdr;
+  logic    header_done;
+  logic    discard_r;
+  logic    emit_abort_r;
+  logic    emit_late_r;
+  logic    carry_drop_r;
+  logic    carry_lost_r;
+
+  always_comb begin
+    emit_gone = 1'b0;
+    for (int s = 0; s < NUM_SECTORS; s++) begin
+      if (!seq_ge(emit_head.xing.seq, i_live[s])) emit_gone = 1'b1;
+    end
+  end
+
+  assign emit_abort   = emit_head.window && !emit_head.discard && (emit_abort_r || emit_gone);
+  assign emit_discard = emit_head.discard || emit_abort;
+
+  always_comb begin
+    emit_hdr_valid           = emit_head.hdr_valid;
+    emit_hdr                 = emit_head.hdr;
+    emit_hdr.flags.drop      = emit_head.hdr.flags.drop | carry_drop_r;
+    emit_hdr.flags.trig_lost = emit_head.hdr.flags.trig_lost | carry_lost_r;
+    if (emit_abort) begin
+      emit_hdr_valid          = emit_head.trig_end;
+      emit_hdr.kind           = HDR_TIMEOUT;
+      emit_hdr.bcid           = emit_head.trig_bcid;
+      emit_hdr.win_idx        = '0;
+      emit_hdr.flags.overflow = 1'b0;
+    end
+  end
+
+  assign header_done = !emit_empty && !header_sent_r && (!emit_hdr_valid || !out_full);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      discard_r    <= 1'b0;
+      emit_abort_r <= 1'b0;
+      emit_late_r  <= 1'b0;
+      carry_drop_r <= 1'b0;
+      carry_lost_r <= 1'b0;
+    end else begin
+      emit_late_r <= header_done && emit_abort && emit_head.trig_end;
+      if (header_done) begin
+        discard_r <= emit_discard;
+        if (emit_head.window) emit_abort_r <= (emit_abort_r || emit_abort) && !emit_head.trig_end;
+        if (emit_hdr_valid) begin
+          carry_drop_r <= 1'b0;
+          carry_lost_r <= 1'b0;
+        end else if (emit_head.hdr_valid) begin
+          carry_drop_r <= carry_drop_r | emit_head.hdr.flags.drop;
+          carry_lost_r <= carry_lost_r | emit_head.hdr.flags.trig_lost;
+        end
+      end
+    end
+  end
+
   always_comb begin
     more_sectors = 1'b0;
     next_sector  = sector_r;
@@ -335,19 +526,21 @@ module dmp_event_builder
     sector_nxt      = sector_r;
     remain_nxt      = remain_r;
 
-    if (!emit_empty && !out_full) begin
+    if (!emit_empty) begin
       if (!header_sent_r) begin
-        out_push = 1'b1;
-        out_in   = {1'b1, emit_head.hdr};
-        if (emit_head.nonempty == '0) begin
-          emit_pop = 1'b1;
-        end else begin
-          header_sent_nxt = 1'b1;
-          sector_nxt      = emit_head.first;
-          remain_nxt      = emit_head.counts[emit_head.first];
+        if (!emit_hdr_valid || !out_full) begin
+          out_push = emit_hdr_valid;
+          out_in   = {1'b1, emit_hdr};
+          if (emit_head.nonempty == '0) begin
+            emit_pop = 1'b1;
+          end else begin
+            header_sent_nxt = 1'b1;
+            sector_nxt      = emit_head.first;
+            remain_nxt      = emit_head.counts[emit_head.first];
+          end
         end
-      end else if (rd_valid_all[sector_r]) begin
-        out_push             = 1'b1;
+      end else if (rd_valid_all[sector_r] && (discard_r || !out_full)) begin
+        out_push             = !discard_r;
         out_in               = {1'b0, record};
         rd_pop_all[sector_r] = 1'b1;
         remain_nxt           = remain_r - COUNT_W'(1);
@@ -405,10 +598,13 @@ module dmp_event_builder
       .o_count(out_count)
   );
 
+  assign o_job_done = emit_pop && emit_head.trig_end;
+  assign o_late_inc = INC_W'(late_r) + INC_W'(emit_late_r);
+
   // A word leaves in one beat in the large build and in two in the small one
-  assign last_beat = !SMALL || beat_low_r;
-  assign load      = !valid_r || (i_ready && last_beat);
-  assign out_pop   = load && !out_empty;
+  assign last_beat  = !SMALL || beat_low_r;
+  assign load       = !valid_r || (i_ready && last_beat);
+  assign out_pop    = load && !out_empty;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -439,11 +635,9 @@ module dmp_event_builder
   assign o_first = !beat_low_r;
   assign o_data  = beat_low_r ? word_r[OUT_W-1:0] : word_r[WORD_W-1-:OUT_W];
 
-  // Evicted crossings still answer with a descriptor, so the walk does not
-  // need the live pointers.
   logic unused_signals;
   assign unused_signals = ^{
-    i_live,
+    trig_r.first,
     bcid_full,
     job_count,
     bcid_count,
@@ -511,6 +705,50 @@ module dmp_event_builder
     |-> seq_ge(
       emit_head.xing.seq, $past(emit_head.xing.seq) + seq_t'(1)
   ));
+
+  // triggered path
+  int trig_inflight_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) trig_inflight_r <= 0;
+    else trig_inflight_r <= trig_inflight_r + int'(job_accept) - int'(o_job_done);
+  end
+
+  a_trigger_in_mode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_accept |-> walk_triggered);
+
+  a_trigger_keeps :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) trig_issue |-> (o_rq.keep && issue));
+
+  a_window_steps :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (trig_step && !trig_end) |=> (trig_xing_r == xing_next(
+      BUILD, $past(trig_xing_r)
+  )));
+
+  a_trigger_ends :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    trig_busy_r |-> (trig_idx_r <= trig_r.last_idx));
+
+  a_done_after_accept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_job_done |-> (trig_inflight_r > 0));
+
+  a_inflight_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    trig_inflight_r <= 1 + JOB_DEPTH + EMIT_DEPTH);
+
+  a_discard_no_output :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (header_sent_r && discard_r) |-> !(out_push && !out_in[WORD_W]));
+
+  a_formal_trigger_keeps :
+  assert property (@(posedge i_clk) !i_rst_n || !trig_issue || o_rq.keep);
+
+  a_formal_trigger_in_mode :
+  assert property (@(posedge i_clk) !i_rst_n || !job_accept || walk_triggered);
+
+  a_formal_trigger_ends :
+  assert property (@(posedge i_clk) !i_rst_n || !trig_busy_r || (trig_idx_r <= trig_r.last_idx));
 
   a_remain_nonzero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) header_sent_r |-> (remain_r != '0));

@@ -438,8 +438,6 @@ module dmp_regfile
         if (stage_write_r) begin
           if (i_mode.pending) refuse = 1'b1;
           if (wr_mode == 2'd3) refuse = 1'b1;
-          // triggered mode not built yet
-          if (wr_mode == MODE_TRIGGERED) refuse = 1'b1;
         end
       end
       REG_TRG_CFG: begin
