@@ -145,16 +145,76 @@ module dmp_lb_copy
     end
   end
 
-  // Claimed records are freed only once no copy is pending, because a copy
-  // with keep set may still read below the claim. A copy that frees its own
-  // records moves the pointer behind it, since every older copy is done.
+  // First address of every queued job, kept beside the job FIFO
+  logic [$clog2(JOB_DEPTH)-1:0] start_wr_r;
+  logic [$clog2(JOB_DEPTH)-1:0] start_rd_r;
+  ptr_t [        JOB_DEPTH-1:0] start_r;
+  logic [        JOB_DEPTH-1:0] start_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_wr_r    <= '0;
+      start_rd_r    <= '0;
+      start_valid_r <= '0;
+    end else begin
+      if (i_job_push) begin
+        start_wr_r                <= start_wr_r + 1'b1;
+        start_valid_r[start_wr_r] <= 1'b1;
+      end
+      if (job_pop) begin
+        start_rd_r                <= start_rd_r + 1'b1;
+        start_valid_r[start_rd_r] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_job_push) start_r[start_wr_r] <= i_job_start;
+  end
+
+  // Claimed records are freed up to the first record that a queued or active
+  // copy still has to read, because a copy with keep set may read below the
+  // claim. While a lookup is in flight its job start is not known yet, so the
+  // pointer waits. A copy that frees its own records moves the pointer
+  // behind it, since every older copy is done.
+  localparam int SOURCES = JOB_DEPTH + 2;
+
+  logic     [ JOB_COUNT_W:0] lookups;
+  ptr_t     [  SOURCES-1:0] limit_dist;
+  logic     [  SOURCES-1:0] limit_on;
+  ptr_t                     free_limit;
+
+  assign lookups = (JOB_COUNT_W + 1)'(pending_r) - (JOB_COUNT_W + 1)'(o_job_count) -
+                   (JOB_COUNT_W + 1)'(copy_active_r);
+
+  always_comb begin
+    limit_dist[0] = i_claim_end - free_ptr_r;
+    limit_on[0]   = 1'b1;
+    limit_dist[1] = copy_addr_r - free_ptr_r;
+    limit_on[1]   = copy_active_r;
+    for (int j = 0; j < JOB_DEPTH; j++) begin
+      limit_dist[j+2] = start_r[j] - free_ptr_r;
+      limit_on[j+2]   = start_valid_r[j];
+    end
+  end
+
+  // nearest record still needed
+  always_comb begin
+    ptr_t best;
+    best = limit_dist[0];
+    for (int j = 1; j < SOURCES; j++) begin
+      if (limit_on[j] && (limit_dist[j] < best)) best = limit_dist[j];
+    end
+    free_limit = free_ptr_r + best;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       free_ptr_r <= '0;
     end else if (copy_issue && copy_free_r) begin
       free_ptr_r <= copy_addr_r + ptr_t'(1);
-    end else if (pending_r == '0) begin
-      free_ptr_r <= i_claim_end;
+    end else if ((lookups == '0) && !i_job_push) begin
+      free_ptr_r <= free_limit;
     end
   end
 
