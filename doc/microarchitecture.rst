@@ -126,28 +126,96 @@ records. A crossing already evicted answers with count 0 and evicted set.
 With keep low (stream mode) records are freed as they enter the readout
 FIFO. ``o_live`` is the oldest crossing not yet freed or evicted.
 
-Eviction
---------
-Crossing *c* is evicted when the watermark reaches *c + INDEX_DEPTH - 8*. In
-stream mode its records not yet copied are dropped, added to
-``o_overflow_inc`` and reported by an ``o_evict_drop`` pulse. An eviction
-never interrupts a copy in progress.
+Freeing and eviction
+--------------------
+The buffer keeps one bit per index slot that records whether the crossing
+was written in stream mode, because ``mode_of`` no longer tells once a mode
+change has committed. A stream crossing is freed as its records are copied
+with keep low. A triggered or off crossing is freed once it is closed, the
+watermark has reached *c + latency + window - 1* (current TRG_CFG), it lies
+before the matcher's hold (``i_hold_valid``, ``i_hold_seq``) and no request
+waits. Frees share the lookup pipeline with requests at the lowest priority.
 
-7. Event builder
+Crossing *c* is evicted when the watermark reaches *c + INDEX_DEPTH - 8*. The
+records of an evicted stream crossing not yet copied are dropped, added to
+``o_overflow_inc`` and reported by an ``o_evict_drop`` pulse. A triggered
+crossing is evicted silently, and the matcher sees ``o_live`` move.
+
+``o_live`` can move past a crossing whose copy is still pending. The physical
+free pointer (``dmp_lb_copy``) therefore stops at the first record that a
+queued or active copy still has to read, and waits while a lookup is in
+flight, so no record is overwritten before it is copied. A descriptor's
+records are always delivered.
+
+7. Trigger Matcher
+==================
+
+``dmp_trigger_matcher`` samples ``i_trig`` with the crossing of its cycle and
+the TRG_CFG values of that cycle, and computes the window start crossing
+(sequence, slot and wrap) in a four-stage pipeline. In the large build the
+latency is split into whole index words and a remainder by a constant
+multiply (x 205 >> 10, exact below 1,024), so the slot subtraction needs one
+borrow and no divide. Triggers queue in arrival order, 16 deep. A trigger on
+a full queue is lost and pulses ``o_trig_lost``.
+
+The head is released as a ``trig_job_t`` once its last window crossing is
+closed in every sector, or at once with ``timeout`` set when its window start
+is gone (before ``o_live`` of any sector). Each entry keeps a sticky
+timed-out bit, checked by 16 comparators shared between the queue and the
+active list on alternate cycles, so a trigger waiting through a sequence wrap
+never matches newer crossings. A released trigger stays in an 8-entry active
+list until the builder's ``o_job_done``.
+
+``o_hold_seq`` is the oldest window start still needed by a queued or active
+trigger, from a pipelined minimum tree plus two registers that cover every
+trigger from the second cycle after it is sampled. When triggered mode
+commits away, queued triggers are discarded and counted as late.
+
+8. Event Builder
 ================
 
 The builder walks crossings in sequence order from crossing 0. Crossing *c*
-is taken when it is closed in every sector. In stream mode it requests *c*
-from every sector with keep low, reads the BCID of *c* from the crossing
-table, and sends a header when any sector reports a record or the overflow
-bit, then the records of sector 0, 1, 2 and 3 in that order. In off mode the
+is taken when it is closed in every sector, and its mode is ``mode_of`` at
+*c*. In stream mode the walk requests *c* from every sector and the crossing
+table in one cycle and pushes one crossing job. In off and triggered mode the
 walk advances without requests. ``o_walk_seq`` is the next crossing to deal
-with. A DROP flag is latched on ``i_evict_drop`` and sent on the next header.
-Idle words fill every cycle with nothing to send. The small build sends each
-word as two 16-bit beats, high half first, with ``o_first`` on the first.
+with and commits a pending mode change.
 
-8. Register file
-================
+A trigger job expands into one crossing job per window crossing (keep high,
+header always sent, type 2 with TRIG_ID and WIN_IDX), or into one type 3 job
+when it timed out. Triggers are taken only while the walk is in a triggered
+crossing, so their output follows every stream crossing before the mode
+boundary. A window crossing found evicted, at its descriptor or again before
+its header leaves, cuts the trigger short: later records of that trigger are
+popped and discarded, one type 3 header ends it and the late count steps.
+
+Descriptors of all sectors are gathered per job, the overflow bits ORed and
+the sticky DROP and TRIG_LOST flags added. The emitter sends one word per
+cycle, the header and then the records sector by sector, into a 4-entry
+output queue whose registered count alone gates the readout pops, so no pop
+waits on ``i_ready``. Idle words fill every cycle with nothing to send. The
+small build sends each word as two 16-bit beats, high half first, with
+``o_first`` on the first.
+
+9. Injection and Calibration
+============================
+
+``dmp_inj_cal`` holds the pulse generator, the calibration sequence and the
+status registers. A calibration clears the histogram RAM, fires the pulse
+train, books reference edges in ``dmp_ic_book`` (one per sector), updates the
+histograms in ``dmp_ic_hist`` and runs the offset pass in ``dmp_ic_offset``.
+
+``dmp_ic_book`` keeps a nine-cycle view of the raw extractor events, so a
+reference edge is tested against every other reference within 64 bins, and
+each data line's earliest edge within 64 bins is paired with it. Each sector
+queues at most two booked words. The histogram RAM (``dmp_ram_sp``, four
+8-bit counts per word, 17 words per line) alternates read and write cycles
+of a read-modify-write, with one-word forwarding for back-to-back updates of
+the same word. The offset pass streams each line's 17 words once, about 90
+cycles per line, and the load writes CAL_OFS in a crossing's first cycle.
+
+10. Register File
+=================
 
 APB3 slave with a registered response, so every access has at least one wait
 state. It holds the configuration (``cfg_t``), CAL_OFS, the counters and the
