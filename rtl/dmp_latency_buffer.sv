@@ -267,10 +267,20 @@ module dmp_latency_buffer
   // Write mode of every live crossing
   // ---------------------------------------------------------------------------
   // Set at the close of each crossing, because mode_of gives the new mode for
-  // older crossings too once a change has committed.
-  xing_t live_r;
-  logic  close_stream;
-  logic  live_stream;
+  // older crossings too once a change has committed. The bit is looked up
+  // for every crossing that live_r can hold next cycle.
+  localparam int NEXT_STAY = 0;
+  localparam int NEXT_STEP = 1;
+  localparam int NEXT_SKIP = 2;
+  localparam int NEXT_CHOICES = 3;
+
+  typedef logic [$clog2(NEXT_CHOICES)-1:0] choice_t;
+
+  xing_t                    live_r;
+  logic                     close_stream;
+  xing_t [NEXT_CHOICES-1:0] next_live;
+  logic  [NEXT_CHOICES-1:0] next_stored;
+  logic  [NEXT_CHOICES-1:0] next_stream;
 
   assign close_stream = (mode_of(i_mode, wr_xing_r.seq) == MODE_STREAM);
 
@@ -285,7 +295,10 @@ module dmp_latency_buffer
       end
     end
 
-    assign live_stream = stream_r[live_r.slot[SLOT_W-1:SLOT_SUB_W]][live_r.slot[SLOT_SUB_W-1:0]];
+    for (genvar choice = 0; choice < NEXT_CHOICES; choice++) begin : g_lookup
+      assign next_stored[choice] = stream_r[next_live[choice].slot[SLOT_W-1:SLOT_SUB_W]]
+                                           [next_live[choice].slot[SLOT_SUB_W-1:0]];
+    end
   end else begin : g_stream_flat
     localparam int FLAT_W = $clog2(INDEX_DEPTH);
 
@@ -299,7 +312,15 @@ module dmp_latency_buffer
       end
     end
 
-    assign live_stream = stream_r[live_r.slot[FLAT_W-1:0]];
+    for (genvar choice = 0; choice < NEXT_CHOICES; choice++) begin : g_lookup
+      assign next_stored[choice] = stream_r[next_live[choice].slot[FLAT_W-1:0]];
+    end
+  end
+
+  // a close in this cycle writes the bit looked up for the next
+  for (genvar choice = 0; choice < NEXT_CHOICES; choice++) begin : g_next_stream
+    assign next_stream[choice] = (close_valid_r && (wr_xing_r.slot == next_live[choice].slot)) ?
+                                 close_stream : next_stored[choice];
   end
 
   // ---------------------------------------------------------------------------
@@ -308,27 +329,29 @@ module dmp_latency_buffer
   // Crossing c may go once the watermark has reached c + latency + window - 1.
   // The limit lags the watermark by a cycle, which only delays freeing.
   lag_t lag_r;
-  seq_t free_limit_r;
-  logic hold_valid_r;
-  seq_t hold_seq_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      lag_r        <= '0;
-      free_limit_r <= '1;
-      hold_valid_r <= 1'b1;
-      hold_seq_r   <= '0;
+      lag_r <= '0;
     end else begin
-      lag_r        <= lag_t'(i_cfg.latency) + lag_t'(i_cfg.window) - lag_t'(1);
-      free_limit_r <= wm_r - seq_t'(lag_r);
-      hold_valid_r <= i_hold_valid;
-      hold_seq_r   <= i_hold_seq;
+      lag_r <= lag_t'(i_cfg.latency) + lag_t'(i_cfg.window) - lag_t'(1);
     end
   end
 
   // ---------------------------------------------------------------------------
   // Request FIFO
   // ---------------------------------------------------------------------------
+  // Each request also carries the live crossing and the eviction limit that
+  // it leaves behind if it skips live crossings, to keep the adds off the
+  // issue path.
+  typedef struct packed {
+    read_req_t req;
+    xing_t     after;
+    seq_t      evict_at;
+  } rq_entry_t;
+
+  rq_entry_t                           rq_in;
+  rq_entry_t                           rq_out;
   logic                                rq_full;
   logic                                rq_empty;
   read_req_t                           rq_head;
@@ -336,21 +359,25 @@ module dmp_latency_buffer
   logic      [$clog2(REQ_DEPTH+1)-1:0] rq_count;
 
   dmp_fifo #(
-      .WIDTH($bits(read_req_t)),
+      .WIDTH($bits(rq_entry_t)),
       .DEPTH(REQ_DEPTH)
   ) u_request_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (i_rq_valid && o_rq_ready),
-      .i_data (i_rq),
+      .i_data (rq_in),
       .o_full (rq_full),
       .i_pop  (rq_pop),
-      .o_data (rq_head),
+      .o_data (rq_out),
       .o_empty(rq_empty),
       .o_count(rq_count)
   );
 
-  assign o_rq_ready = i_rst_n && !rq_full;
+  assign rq_in.req      = i_rq;
+  assign rq_in.after    = xing_next(BUILD, i_rq.xing);
+  assign rq_in.evict_at = i_rq.xing.seq + seq_t'(EVICT_DIST + 1);
+  assign rq_head        = rq_out.req;
+  assign o_rq_ready     = i_rst_n && !rq_full;
 
   // ---------------------------------------------------------------------------
   // Lookup issue
@@ -358,47 +385,123 @@ module dmp_latency_buffer
   // Every lookup reads slot(c + 1) for the end of crossing c. The start comes
   // from the previous lookup when it was for c - 1, otherwise from a prefetch
   // of slot(c) issued the cycle before.
-  seq_t                             evict_at_r;
-  logic                             last_valid_r;
-  seq_t                             last_next_seq_r;
-  logic                             pair_r;
-  op_e                              pair_kind_r;
-  xing_t                            pair_xing_r;
-  logic                             pair_keep_r;
-  op_t                              s1_r;
-  op_t                              s2_r;
+  seq_t                               evict_at_r;
+  logic                               last_valid_r;
+  seq_t                               last_next_seq_r;
+  logic                               pair_r;
+  op_e                                pair_kind_r;
+  xing_t                              pair_xing_r;
+  xing_t                              pair_after_r;
+  seq_t                               pair_evict_at_r;
+  logic                               pair_keep_r;
+  op_t                                s1_r;
+  op_t                                s2_r;
 
-  logic                             evict_due;
-  logic                             free_due;
-  logic                             head_old;
-  logic                             room;
-  logic                             sel_valid;
-  op_e                              sel_kind;
-  xing_t                            sel_xing;
-  logic                             sel_keep;
-  logic                             sel_chain;
-  logic                             sel_read;
-  logic                             sel_prefetch;
-  logic                             issue;
-  logic                             issue_main;
-  logic                             desc_full;
-  logic                             desc_empty;
-  logic  [$clog2(DESC_DEPTH+1)-1:0] desc_count;
-  logic  [ $clog2(JOB_DEPTH+1)-1:0] job_count;
-  logic  [                     1:0] desc_inflight;
-  logic  [                     1:0] job_inflight;
+  logic                               evict_due;
+  logic                               free_due;
+  logic                               head_old;
+  logic                               room;
+  logic                               sel_valid;
+  op_e                                sel_kind;
+  xing_t                              sel_xing;
+  logic                               sel_keep;
+  logic                               sel_chain;
+  logic                               chain_live;
+  logic                               chain_head;
+  logic                               sel_read;
+  logic                               sel_prefetch;
+  logic                               issue;
+  logic                               issue_main;
+  logic                               desc_full;
+  logic                               desc_empty;
+  logic    [$clog2(DESC_DEPTH+1)-1:0] desc_count;
+  logic    [ $clog2(JOB_DEPTH+1)-1:0] job_count;
+  logic    [                     1:0] desc_inflight;
+  logic    [                     1:0] job_inflight;
+
+  // ---------------------------------------------------------------------------
+  // Live crossing checks
+  // ---------------------------------------------------------------------------
+  // The stream bit, the eviction limit, the watermark checks and the hold
+  // check of the live crossing are registered. Each is evaluated for the
+  // three values that live_r can take next and picked with the select of
+  // live_r, because the stream lookup alone takes half the period.
+  seq_t    [        NEXT_CHOICES-1:0] next_evict_at;
+  seq_t                               wm_nxt;
+  seq_t                               free_limit_nxt;
+  logic    [        NEXT_CHOICES-1:0] next_due;
+  logic    [        NEXT_CHOICES-1:0] next_held;
+  logic    [        NEXT_CHOICES-1:0] next_free;
+  choice_t                            live_choice;
+  xing_t                              live_nxt;
+  seq_t                               evict_at_nxt;
+  logic                               evict_due_nxt;
+  logic                               free_ok_nxt;
+  logic                               live_stream_nxt;
+  logic                               evict_due_r;
+  logic                               free_ok_r;
+  logic                               live_stream_r;
+
+  // a request that skips live crossings is the pair or the FIFO head
+  assign next_live[NEXT_STAY]     = live_r;
+  assign next_live[NEXT_STEP]     = xing_next(BUILD, live_r);
+  assign next_live[NEXT_SKIP]     = pair_r ? pair_after_r : rq_out.after;
+  assign next_evict_at[NEXT_STAY] = evict_at_r;
+  assign next_evict_at[NEXT_STEP] = evict_at_r + seq_t'(1);
+  assign next_evict_at[NEXT_SKIP] = pair_r ? pair_evict_at_r : rq_out.evict_at;
+
+  assign wm_nxt                   = close_valid_r ? wr_xing_r.seq : wm_r;
+  assign free_limit_nxt           = wm_r - seq_t'(lag_r);
+
+  for (genvar choice = 0; choice < NEXT_CHOICES; choice++) begin : g_next_checks
+    assign next_due[choice] = seq_ge(wm_nxt, next_evict_at[choice]);
+    assign next_held[choice] = i_hold_valid && seq_ge(next_live[choice].seq, i_hold_seq);
+    assign next_free[choice] = !next_stream[choice] && !next_held[choice] && seq_ge(
+        wm_nxt, next_live[choice].seq
+    ) && seq_ge(
+        free_limit_nxt, next_live[choice].seq
+    );
+  end
+
+  // picked by the move of live_r
+  always_comb begin
+    live_nxt        = next_live[NEXT_STAY];
+    evict_at_nxt    = next_evict_at[NEXT_STAY];
+    evict_due_nxt   = next_due[NEXT_STAY];
+    free_ok_nxt     = next_free[NEXT_STAY];
+    live_stream_nxt = next_stream[NEXT_STAY];
+    if (live_choice == choice_t'(NEXT_STEP)) begin
+      live_nxt        = next_live[NEXT_STEP];
+      evict_at_nxt    = next_evict_at[NEXT_STEP];
+      evict_due_nxt   = next_due[NEXT_STEP];
+      free_ok_nxt     = next_free[NEXT_STEP];
+      live_stream_nxt = next_stream[NEXT_STEP];
+    end else if (live_choice == choice_t'(NEXT_SKIP)) begin
+      live_nxt        = next_live[NEXT_SKIP];
+      evict_at_nxt    = next_evict_at[NEXT_SKIP];
+      evict_due_nxt   = next_due[NEXT_SKIP];
+      free_ok_nxt     = next_free[NEXT_SKIP];
+      live_stream_nxt = next_stream[NEXT_SKIP];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      evict_due_r   <= 1'b0;
+      free_ok_r     <= 1'b0;
+      live_stream_r <= 1'b0;
+    end else begin
+      evict_due_r   <= evict_due_nxt;
+      free_ok_r     <= free_ok_nxt;
+      live_stream_r <= live_stream_nxt;
+    end
+  end
 
   // A triggered or off crossing goes once it is closed, past the latency
   // rule and the hold, and no request waits. Copies still pending keep their
   // records through the free pointer.
-  assign evict_due = seq_ge(wm_r, evict_at_r);
-  assign free_due = !live_stream && seq_ge(
-      wm_r, live_r.seq
-  ) && seq_ge(
-      free_limit_r, live_r.seq
-  ) && !(hold_valid_r && seq_ge(
-      live_r.seq, hold_seq_r
-  )) && rq_empty;
+  assign evict_due = evict_due_r;
+  assign free_due = free_ok_r && rq_empty;
   assign head_old = !seq_ge(rq_head.xing.seq, live_r.seq);
 
   // descriptor and job space for everything already in the pipeline
@@ -409,6 +512,11 @@ module dmp_latency_buffer
   assign room = (32'(desc_count) + 32'(desc_inflight) < DESC_DEPTH) &&
                 (32'(job_count) + 32'(job_inflight) < JOB_DEPTH);
 
+  // A lookup chains on the previous one when it is for the next crossing.
+  // Both candidates are compared ahead of the select to keep it short.
+  assign chain_live = last_valid_r && (live_r.seq == last_next_seq_r);
+  assign chain_head = last_valid_r && (rq_head.xing.seq == last_next_seq_r);
+
   // eviction first, so that an index slot is never read after its reuse, and
   // triggered freeing last
   always_comb begin
@@ -416,16 +524,19 @@ module dmp_latency_buffer
     sel_kind  = OP_ANSWER;
     sel_xing  = rq_head.xing;
     sel_keep  = rq_head.keep;
+    sel_chain = chain_head;
     if (pair_r) begin
       sel_valid = (pair_kind_r == OP_EVICT) || room;
       sel_kind  = pair_kind_r;
       sel_xing  = pair_xing_r;
       sel_keep  = pair_keep_r;
+      sel_chain = 1'b0;
     end else if (evict_due) begin
       sel_valid = 1'b1;
       sel_kind  = OP_EVICT;
       sel_xing  = live_r;
       sel_keep  = 1'b0;
+      sel_chain = chain_live;
     end else if (!rq_empty) begin
       sel_valid = room;
       sel_kind  = head_old ? OP_ANSWER : OP_REQUEST;
@@ -434,15 +545,27 @@ module dmp_latency_buffer
       sel_kind  = OP_EVICT;
       sel_xing  = live_r;
       sel_keep  = 1'b0;
+      sel_chain = chain_live;
     end
   end
 
-  assign sel_chain      = !pair_r && last_valid_r && (sel_xing.seq == last_next_seq_r);
-  assign sel_read       = (sel_kind != OP_ANSWER);
-  assign sel_prefetch   = sel_read && !pair_r && !sel_chain;
-  assign issue          = sel_valid && (!sel_read || store_rd_ready);
-  assign issue_main     = issue && !sel_prefetch && sel_read;
-  assign rq_pop         = issue && !sel_prefetch && (sel_kind != OP_EVICT);
+  assign sel_read     = (sel_kind != OP_ANSWER);
+  assign sel_prefetch = sel_read && !pair_r && !sel_chain;
+  assign issue        = sel_valid && (!sel_read || store_rd_ready);
+  assign issue_main   = issue && !sel_prefetch && sel_read;
+  assign rq_pop       = issue && !sel_prefetch && (sel_kind != OP_EVICT);
+
+  // a stream request moves the oldest live crossing past itself and frees
+  // the triggered or off crossings that it skips
+  always_comb begin
+    if (issue_main && (sel_kind == OP_EVICT)) begin
+      live_choice = choice_t'(NEXT_STEP);
+    end else if (issue_main && (sel_kind == OP_REQUEST) && !sel_keep) begin
+      live_choice = choice_t'(NEXT_SKIP);
+    end else begin
+      live_choice = choice_t'(NEXT_STAY);
+    end
+  end
 
   assign store_rd_valid = sel_valid && sel_read;
   assign store_rd_slot  = sel_prefetch ? sel_xing.slot : slot_next(BUILD, sel_xing.slot);
@@ -457,12 +580,16 @@ module dmp_latency_buffer
       pair_kind_r     <= OP_ANSWER;
       pair_xing_r     <= '0;
       pair_keep_r     <= 1'b0;
+      pair_after_r    <= '0;
+      pair_evict_at_r <= '0;
     end else begin
       if (issue && sel_prefetch) begin
-        pair_r      <= 1'b1;
-        pair_kind_r <= sel_kind;
-        pair_xing_r <= sel_xing;
-        pair_keep_r <= sel_keep;
+        pair_r          <= 1'b1;
+        pair_kind_r     <= sel_kind;
+        pair_xing_r     <= sel_xing;
+        pair_keep_r     <= sel_keep;
+        pair_after_r    <= rq_out.after;
+        pair_evict_at_r <= rq_out.evict_at;
       end else if (issue) begin
         pair_r <= 1'b0;
       end
@@ -472,15 +599,8 @@ module dmp_latency_buffer
         last_next_seq_r <= sel_xing.seq + seq_t'(1);
       end
 
-      // a stream request moves the oldest live crossing past itself and
-      // frees the triggered or off crossings that it skips
-      if (issue_main && (sel_kind == OP_EVICT)) begin
-        live_r     <= xing_next(BUILD, live_r);
-        evict_at_r <= evict_at_r + seq_t'(1);
-      end else if (issue_main && (sel_kind == OP_REQUEST) && !sel_keep) begin
-        live_r     <= xing_next(BUILD, sel_xing);
-        evict_at_r <= sel_xing.seq + seq_t'(EVICT_DIST + 1);
-      end
+      live_r     <= live_nxt;
+      evict_at_r <= evict_at_nxt;
     end
   end
 
@@ -497,7 +617,7 @@ module dmp_latency_buffer
     s0_op.xing   = sel_xing;
     s0_op.keep   = sel_keep;
     s0_op.chain  = sel_chain;
-    s0_op.stream = live_stream;
+    s0_op.stream = live_stream_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -680,6 +800,23 @@ module dmp_latency_buffer
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // registered live checks against their direct forms
+  seq_t free_limit_r;
+  logic hold_valid_r;
+  seq_t hold_seq_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_limit_r <= '1;
+      hold_valid_r <= 1'b1;
+      hold_seq_r   <= '0;
+    end else begin
+      free_limit_r <= free_limit_nxt;
+      hold_valid_r <= i_hold_valid;
+      hold_seq_r   <= i_hold_seq;
+    end
+  end
+
   ptr_t occupancy;
   assign occupancy = wr_ptr_r - free_ptr_r;
 
@@ -768,7 +905,7 @@ module dmp_latency_buffer
 
   a_stream_only_evicted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (issue && !pair_r && (sel_kind == OP_EVICT) && live_stream) |-> evict_due);
+    (issue && !pair_r && (sel_kind == OP_EVICT) && live_stream_r) |-> evict_due);
 
   a_free_not_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -816,6 +953,29 @@ module dmp_latency_buffer
 
   a_desc_pop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_desc_pop |-> o_desc_valid);
+
+  a_live_checks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (evict_due_r == seq_ge(
+      wm_r, evict_at_r
+  )) && (live_stream_r == next_stored[NEXT_STAY]) &&
+      (free_ok_r == (!live_stream_r && !(hold_valid_r && seq_ge(
+      live_r.seq, hold_seq_r
+  )) && seq_ge(
+      wm_r, live_r.seq
+  ) && seq_ge(
+      free_limit_r, live_r.seq
+  ))));
+
+  a_chain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sel_chain == (!pair_r && last_valid_r && (sel_xing.seq == last_next_seq_r)));
+
+  a_skip_from :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (live_choice == choice_t'(NEXT_SKIP)) |->
+    ((next_live[NEXT_SKIP] == xing_next(
+      BUILD, sel_xing
+  )) && (next_evict_at[NEXT_SKIP] == sel_xing.seq + seq_t'(EVICT_DIST + 1))));
 
   a_live_closed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) seq_ge(wm_r + seq_t'(1), live_r.seq));

@@ -179,33 +179,53 @@ module dmp_lb_copy
   // behind it, since every older copy is done.
   localparam int SOURCES = JOB_DEPTH + 2;
 
-  logic     [ JOB_COUNT_W:0] lookups;
-  ptr_t     [  SOURCES-1:0] limit_dist;
-  logic     [  SOURCES-1:0] limit_on;
-  ptr_t                     free_limit;
+  logic [JOB_COUNT_W:0]              lookups;
+  ptr_t [  SOURCES-1:0]              limit_ptr;
+  logic [  SOURCES-1:0]              limit_on;
+  logic [  SOURCES-1:0]              limit_wrap;
+  logic [  SOURCES-1:0][SOURCES-1:0] limit_le;
+  logic [  SOURCES-1:0]              limit_min;
+  ptr_t                              free_limit;
 
   assign lookups = (JOB_COUNT_W + 1)'(pending_r) - (JOB_COUNT_W + 1)'(o_job_count) -
                    (JOB_COUNT_W + 1)'(copy_active_r);
 
   always_comb begin
-    limit_dist[0] = i_claim_end - free_ptr_r;
-    limit_on[0]   = 1'b1;
-    limit_dist[1] = copy_addr_r - free_ptr_r;
-    limit_on[1]   = copy_active_r;
+    limit_ptr[0] = i_claim_end;
+    limit_on[0]  = 1'b1;
+    limit_ptr[1] = copy_addr_r;
+    limit_on[1]  = copy_active_r;
     for (int j = 0; j < JOB_DEPTH; j++) begin
-      limit_dist[j+2] = start_r[j] - free_ptr_r;
-      limit_on[j+2]   = start_valid_r[j];
+      limit_ptr[j+2] = start_r[j];
+      limit_on[j+2]  = start_valid_r[j];
     end
   end
 
-  // nearest record still needed
+  // The nearest record still needed is found by comparing every pair of
+  // sources at once, because a subtract and a chain of compares missed the
+  // clock. In ring order from the free pointer, pointers below it come after
+  // those at or above it.
   always_comb begin
-    ptr_t best;
-    best = limit_dist[0];
-    for (int j = 1; j < SOURCES; j++) begin
-      if (limit_on[j] && (limit_dist[j] < best)) best = limit_dist[j];
+    for (int j = 0; j < SOURCES; j++) limit_wrap[j] = (limit_ptr[j] < free_ptr_r);
+    for (int j = 0; j < SOURCES; j++) begin
+      for (int k = 0; k < SOURCES; k++) begin
+        limit_le[j][k] = (limit_wrap[j] == limit_wrap[k]) ? (limit_ptr[j] <= limit_ptr[k]) :
+                                                            limit_wrap[k];
+      end
     end
-    free_limit = free_ptr_r + best;
+  end
+
+  // Sources at an equal distance hold the same pointer, so several may be
+  // picked at once.
+  always_comb begin
+    free_limit = '0;
+    for (int j = 0; j < SOURCES; j++) begin
+      limit_min[j] = limit_on[j];
+      for (int k = 0; k < SOURCES; k++) begin
+        if (limit_on[k] && !limit_le[j][k]) limit_min[j] = 1'b0;
+      end
+      if (limit_min[j]) free_limit = free_limit | limit_ptr[j];
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -263,6 +283,21 @@ module dmp_lb_copy
   a_pending_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (pending_t'(i_request_empty) + pending_t'(copy_last)) <= pending_r);
+
+  // nearest needed record by distance from the free pointer
+  ptr_t free_limit_ref;
+
+  always_comb begin
+    ptr_t best;
+    best = limit_ptr[0] - free_ptr_r;
+    for (int j = 1; j < SOURCES; j++) begin
+      if (limit_on[j] && ((limit_ptr[j] - free_ptr_r) < best)) best = limit_ptr[j] - free_ptr_r;
+    end
+    free_limit_ref = free_ptr_r + best;
+  end
+
+  a_free_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_limit == free_limit_ref);
 
   a_rd_pop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_pop |-> o_rd_valid);
