@@ -39,6 +39,11 @@ read_sdc $sdc
 # -----------------------------------------------------------------------------
 # Build
 # -----------------------------------------------------------------------------
+# The build aims at 90% of the period by its own layout estimate. It otherwise
+# trades all spare time for area, and report_checks, which times with longer
+# wires and less repair, then shows its latest paths 50 to 150 ps short. The
+# period in the SDC and every report stay at the full clock.
+set_layout_estimate -figures {aim 0.9}
 synthesize
 write_verilog $out_dir/$top.v
 
@@ -57,3 +62,5 @@ puts "==== endpoints"
 report_checks -path_count 100000 -format end
 puts "==== worst path"
 report_checks
+puts "==== failing paths"
+report_checks -path_count 20 -slack_max 0

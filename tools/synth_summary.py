@@ -21,6 +21,7 @@ def main():
         sys.exit("usage: synth_summary.py LOG")
     figures = {}
     units = {}
+    failing = {}
     section = None
     with open(sys.argv[1], encoding="utf-8", errors="replace") as log:
         for line in log:
@@ -39,6 +40,8 @@ def main():
                     slack = float(match.group(2))
                     if unit not in units or slack < units[unit][0]:
                         units[unit] = (slack, match.group(1), match.group(3))
+                    if slack < 0:
+                        failing[unit] = failing.get(unit, 0) + 1
 
     missing = [name for name in ("cells", "area", "worst slack", "total negative slack") if name not in figures]
     if missing:
@@ -49,11 +52,12 @@ def main():
     print(f"{'area (um2)':<24}{figures['area']}")
     print(f"{'WNS (ps)':<24}{figures['worst slack']}")
     print(f"{'TNS (ps)':<24}{figures['total negative slack']}")
+    print(f"{'failing endpoints':<24}{sum(failing.values())}")
     print()
-    print(f"{'unit':<28}{'slack (ps)':>12}  endpoint / startpoint")
+    print(f"{'unit':<28}{'slack (ps)':>12}{'failing':>9}  endpoint / startpoint")
     for unit, (slack, end, start) in sorted(units.items(), key=lambda item: item[1][0]):
-        print(f"{unit:<28}{slack:>12.1f}  {end}")
-        print(f"{'':<42}{start}")
+        print(f"{unit:<28}{slack:>12.1f}{failing.get(unit, 0):>9}  {end}")
+        print(f"{'':<51}{start}")
 
 
 if __name__ == "__main__":
