@@ -237,16 +237,19 @@ ring full is dropped, the overflow count steps, and the overflow bit of its
 crossing is set. The assembler is never stalled.
 
 In stream mode a record is freed when it is copied towards the output. In
-triggered mode crossing *c* is freed once every sector has closed crossing
-*c + LATENCY + WINDOW - 1* and no queued or active trigger needs *c*. In off
-mode records are freed as they are written.
+triggered mode crossing *c* is freed once its sector has closed crossing
+*c + LATENCY + WINDOW - 1* and no queued or active trigger needs *c*, with
+the TRG_CFG values in force. Frees are carried out one crossing at a time
+in cycles that the buffer's lookups leave, so the space of a crossing can be
+returned a few cycles after its rule is met. In off mode records are not
+stored.
 
 A crossing is evicted, whatever the mode, once the sector has closed crossing
 *c + INDEX_DEPTH - 8*. In stream mode its records not yet sent are dropped,
 added to the overflow count, and the next header leaving the block carries
-the drop flag. Under a stalled output at rated traffic the index is
-therefore the limit, at 632 crossings (15.8 us) in the large build and 184
-crossings (4.6 us) in the small build.
+the drop flag. Under a stalled output at rated traffic in stream mode the
+index is therefore the limit, at 632 crossings (15.8 us) in the large build
+and 184 crossings (4.6 us) in the small build.
 
 7. Output Stream
 ================
@@ -312,11 +315,23 @@ sector 0 first. Overlapping windows send a shared record once per trigger.
 
 A trigger whose first window crossing is already freed or evicted when it is
 served, or whose window is evicted while it waits, sends one header of type
-3 with the BCID of *S* and its ID, and no records. If eviction reaches a
-trigger whose readout has begun, its remaining records are discarded and it
-ends with one type 3 header. Each case steps the late-trigger count. A
-trigger that finds the 16-entry queue full is lost, steps the late-trigger
-count, and sets TRIG_LOST on the next header.
+3 with the BCID of *S* and its ID, and no records. So does a trigger whose
+window starts before the first crossing of triggered mode. If a window
+crossing of a trigger whose readout has begun is evicted before its own
+header leaves, the crossings before it are sent as usual, the rest of the
+trigger's records are discarded and it ends with one type 3 header. A window
+crossing whose header has already left sends all its records, which the
+buffer keeps until they are copied. Each case steps the late-trigger count.
+
+The queue holds 16 triggers that wait for their windows. A trigger leaves
+the queue when it is served, and up to eight served triggers can be in
+readout at once. A trigger that finds the queue full is lost, steps the
+late-trigger count, and sets TRIG_LOST on the next header.
+
+A readout stalled by the serializer keeps the ring records it still has to
+copy, and the free pointer cannot pass them. A long stall in triggered mode
+can therefore fill the ring before the index span is reached. The records
+that then arrive are dropped and counted as overflow.
 
 8. Modes
 ========
@@ -326,8 +341,9 @@ effect from crossing *c0 = c + 1*. Crossings before *c0* are finished in the
 old mode and crossings from *c0* on are handled in the new one, in every unit
 and whatever the output backlog. Records of stream crossings before *c0* are
 still sent, or dropped by eviction and counted. Triggered-mode contents
-before *c0* are freed without error when leaving triggered mode, and triggers
-still queued then are discarded and counted as late triggers. The change is
+before *c0* are freed without error when leaving triggered mode. Triggers
+still queued when the output side has finished crossing *c0 - 1* are
+discarded without a header and counted as late triggers. The change is
 pending until the output side has finished crossing *c0 - 1*. MODE.PENDING
 shows it, and a MODE write while pending is refused with ``o_pslverr``. In
 off mode capture and counting go on and only idle words are sent. The mode
