@@ -18,6 +18,8 @@ import time
 
 BUILDS = ("large", "small", "none")
 SIMULATORS = ("poppy", "verilator")
+# xfail: known to fail; record: run in the simulator of record only
+MARKERS = ("xfail", "record")
 PASS_LINE = re.compile(r"^\s*TEST PASSED\s*$", re.MULTILINE)
 ERROR_LINE = re.compile(r"^(%Error|%Fatal|ERROR:|FATAL:|TEST FAILED)", re.MULTILINE)
 POPPY_REFUSED = "refused"
@@ -65,9 +67,10 @@ def read_list(path):
             if not words:
                 continue
             where = f"{path}:{number}"
-            xfail = words[-1] == "xfail"
-            if xfail:
-                words = words[:-1]
+            markers = set()
+            while words and words[-1] in MARKERS:
+                markers.add(words.pop())
+            xfail = "xfail" in markers
             if len(words) < 4:
                 sys.exit(f"{where}: expected name, top, build, file list and plusargs")
             name, top, build, files = words[:4]
@@ -82,7 +85,9 @@ def read_list(path):
             if name in names:
                 sys.exit(f"{where}: test {name} is listed twice")
             names.add(name)
-            tests.append(Test(name, top, build, files, plusargs, xfail))
+            test = Test(name, top, build, files, plusargs, xfail)
+            test.record_only = "record" in markers
+            tests.append(test)
     if not tests:
         sys.exit(f"{path}: no tests")
     return tests
@@ -103,17 +108,22 @@ def verilator_key(test):
     return f"{test.top}_{test.build}_" + re.sub(r"[^A-Za-z0-9]+", "_", test.files).strip("_")
 
 
-def verilator_build_command(test, folder, jobs):
+def verilator_build_command(test, folder, jobs, options=()):
     command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
                "--x-initial", "unique", "--x-assign", "unique",
                "-f", test.files, "--top-module", test.top,
                "--Mdir", folder, "-o", "sim", "--build-jobs", str(jobs)]
+    command += list(options)
     return command + [f"+define+{name}" for name in test.defines]
 
 
-def verilator_run_command(test, folder):
-    return [os.path.join(folder, "sim"), "+verilator+rand+reset+2",
-            f"+verilator+seed+{test.seed}"] + test.plusargs
+def verilator_run_command(test, folder, coverage_dir=None):
+    command = [os.path.join(folder, "sim"), "+verilator+rand+reset+2",
+               f"+verilator+seed+{test.seed}"]
+    if coverage_dir:
+        data = os.path.join(coverage_dir, f"{test.name}.dat")
+        command.append(f"+verilator+coverage+file+{data}")
+    return command + test.plusargs
 
 
 # -----------------------------------------------------------------------------
@@ -172,10 +182,11 @@ def poppy_refused(status_path):
 class Builds:
     """Compiles each Verilator model once, on first use."""
 
-    def __init__(self, out_dir, timeout, jobs):
+    def __init__(self, out_dir, timeout, jobs, options=()):
         self.out_dir = out_dir
         self.timeout = timeout
         self.jobs = jobs
+        self.options = options
         self.lock = threading.Lock()
         self.events = {}
         self.results = {}
@@ -191,7 +202,8 @@ class Builds:
         if owner:
             os.makedirs(folder, exist_ok=True)
             log_path = os.path.join(folder, "build.log")
-            status, _ = run(verilator_build_command(test, folder, self.jobs), log_path, self.timeout)
+            command = verilator_build_command(test, folder, self.jobs, self.options)
+            status, _ = run(command, log_path, self.timeout)
             ok = status == 0 and os.path.isfile(os.path.join(folder, "sim"))
             reason = "" if ok else f"build failed, see {log_path}"
             self.results[key] = (ok, reason)
@@ -215,7 +227,8 @@ def run_one(test, simulator, args, builds):
         start = time.monotonic()
         folder, (built, reason) = builds.get(test)
         if built:
-            status, _ = run(verilator_run_command(test, folder), log_path, args.timeout)
+            status, _ = run(verilator_run_command(test, folder, args.coverage), log_path,
+                            args.timeout)
             passed, reason, cause = judge(status, log_path, args.timeout)
         else:
             passed, cause = False, "build"
@@ -239,12 +252,17 @@ def main():
     parser.add_argument("--simulators", default=" ".join(SIMULATORS),
                         help="simulators to run, separated by blanks or commas")
     parser.add_argument("--results", help="also write one tab-separated line per run here")
+    parser.add_argument("--verilator-options", default="",
+                        help="further options of every Verilator build, separated by blanks")
+    parser.add_argument("--coverage", help="Verilator runs write their coverage data here")
     args = parser.parse_args()
 
     simulators = [name for name in re.split(r"[\s,]+", args.simulators) if name]
     unknown = [name for name in simulators if name not in SIMULATORS]
     if unknown or not simulators:
         sys.exit(f"simulators must be among {', '.join(SIMULATORS)}, not '{args.simulators}'")
+    if args.coverage and simulators != ["verilator"]:
+        sys.exit("coverage is counted in Verilator only: run with --simulators verilator")
 
     tests = read_list(args.test_list)
     if args.only:
@@ -252,20 +270,24 @@ def main():
         if not tests:
             sys.exit(f"no test matches {args.only}")
     os.makedirs(os.path.join(args.out, "logs"), exist_ok=True)
+    if args.coverage:
+        os.makedirs(args.coverage, exist_ok=True)
 
-    builds = Builds(args.out, args.timeout, max(1, args.jobs // 2))
+    builds = Builds(args.out, args.timeout, max(1, args.jobs // 2),
+                    shlex.split(args.verilator_options))
     pairs = [(test, simulator) for test in tests for simulator in simulators]
 
     # Verilator builds go first, so that no worker waits on one while others idle.
     leading = []
+    both = [test for test in tests if not test.record_only]
     if "verilator" in simulators:
         first_of_build = {}
-        for test in tests:
+        for test in both:
             first_of_build.setdefault(verilator_key(test), test)
         leading = [(test, "verilator") for test in first_of_build.values()]
     queue = leading + [(test, "poppy") for test in tests if "poppy" in simulators]
     if "verilator" in simulators:
-        queue += [(test, "verilator") for test in tests if (test, "verilator") not in leading]
+        queue += [(test, "verilator") for test in both if (test, "verilator") not in leading]
 
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
