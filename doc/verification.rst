@@ -85,7 +85,51 @@ Every access has a one-cycle setup phase and an access phase that lasts until
 ``o_pready``, and a BC_RST write is also reported as a BC reset. MODE is
 written only after MODE.PENDING has cleared.
 
-1.4 End of a test
+1.4 Reference model
+-------------------
+
+The model predicts every record from the jittered pulses and every header
+from the crossing sequence, the MODE and TRG_CFG writes and the triggers.
+In triggered mode it applies the rules below, which are taken from the
+interface datasheet.
+
+.. table:: Triggered-mode rules of the model
+
+   ============================== ==============================================
+   Case                           Prediction
+   ============================== ==============================================
+   trigger in a crossing that is  ignored
+   not in triggered mode
+   16 earlier triggers whose      trigger lost, late-trigger count steps,
+   windows are still open         TRIG_LOST expected
+   first window crossing not in   one type 3 header, late-trigger count steps
+   triggered mode, or freed under
+   the TRG_CFG of an earlier
+   crossing
+   otherwise                      type 2 header and records for each window
+                                  crossing, in order
+   ============================== ==============================================
+
+Output timing is not modelled, so three outcomes are judged against the
+cycles of the words seen. A type 3 header in place of an expected readout,
+or after part of it, is accepted only from 64 cycles before the first window
+crossing is evicted (the start of crossing *first* + INDEX_DEPTH - 7), and
+then steps the expected late-trigger count. TRIG_LOST must appear on a
+header that leaves after the lost trigger and no later than the first
+header leaving 64 cycles after it, and every TRIG_LOST must cover a lost
+trigger. The overflow count of a triggered run is bounded by two ring
+simulations in which a crossing is freed at the close of crossing
+*c* + LATENCY + WINDOW - 1, either before the first record of the next
+crossing or five records later, a whole crossing at the rated spacing.
+
+With ``set_lossy`` the scoreboard accepts missing records. A crossing that
+lost records must then carry OVERFLOW on its header, unless its header left
+after the crossing was evicted, in which case a later header must carry
+DROP. A crossing skipped between two headers with OVERFLOW may have lost all
+its records to the full ring before eviction and needs no DROP. The
+overflow count must equal the records missing in stream mode.
+
+1.5 End of a test
 -----------------
 
 A test ends by stopping traffic and waiting until the output has carried no
@@ -98,8 +142,9 @@ after ``+max_cycles`` cycles (default 2,000,000) with ``TEST FAILED``.
 2. Tests
 ========
 
-A test is selected with ``+test=NAME`` and runs in both builds. The tests
-below use stream mode, with ``i_ready`` low on 10% of cycles.
+A test is selected with ``+test=NAME`` and runs in both builds unless
+stated. Every test keeps ``i_ready`` low on 10% of cycles. The stream-mode
+tests are listed first.
 
 .. table:: Top-level tests
 
@@ -132,11 +177,112 @@ below use stream mode, with ``i_ready`` low on 10% of cycles.
    mode       MODE off, stream, off, stream under rated traffic
    ========== ====================================================================
 
+The tests below cover the corner cases of the requirements, triggered mode
+and ring overflow. Rated traffic means Poisson words at 80 M words/s per
+sector, and dense traffic means words every 5 ns on every sector.
+
+.. table:: Corner-case and triggered-mode tests
+
+   ================== ============================================================
+   Test               Stimulus and checks
+   ================== ============================================================
+   merge_pairs        word pairs 5 to 30 bins apart with fused reference pulses
+                      (4 ns), then with separate ones (1 ns), and groups 0x007
+                      and 0x019 with pattern 0x01 8 bins apart; every record
+                      must be merged in the model and match exactly
+   stuck_lines        reference line of sector 0 high for 10 us under traffic,
+                      the lost-word count must step once per word sent; then
+                      a data line of another sector high for 10 us, the
+                      stuck-line count must step once
+   ring_full          stream mode, dense traffic, ``i_ready`` low for 120
+                      crossings (small) or 480 (large); lossy, every crossing
+                      that lost records to the full ring needs OVERFLOW on its
+                      header, and at least one such header must be seen
+   trig_latency       LATENCY 1 to 4 with WINDOW 1 to 4, triggers in the last
+                      and first cycle of a crossing, reference edges at fine
+                      times 160 to 191 in window crossings
+   trig_overlap       LATENCY 40, WINDOW 4, windows overlapping by one to three
+                      crossings and two triggers in one crossing
+   trig_queue_full    LATENCY 1, WINDOW 4, twenty triggers in consecutive cycles
+                      whose windows are still open, twice; the late-trigger
+                      count must step by 4 each time
+   trig_burst         LATENCY 128, WINDOW 4, bursts of 16 triggers in
+                      consecutive cycles; no timeout header may appear
+   trig_bc_reset      LATENCY 30, WINDOW 3, triggers at 4 MHz, ``i_bc_rst``
+                      pulses and a BC_RST write, a trigger in the cycle of a
+                      pulse, pulses in the last and first cycle of a crossing
+   trig_mode          LATENCY 8, WINDOW 2, triggers at 4 MHz throughout, MODE
+                      off, stream, triggered, off, triggered, stream, off,
+                      stream; the writes into triggered and into off fall in an
+                      output stall of 500 cycles, so a stream backlog spans
+                      *c0*
+   trig_stall_timeout LATENCY 20, WINDOW 3, four triggers queued during an
+                      output stall 100 crossings (small) or 150 crossings
+                      (large) past the index depth; the last must end with a
+                      timeout header
+   trig_evict_readout LATENCY 20, WINDOW 4, dense window crossings, the output
+                      stalled past the index depth right after the trigger's
+                      first header; the readout must end with a timeout header
+   trig_overflow      LATENCY 512 (large) or 128 (small), WINDOW 2, dense
+                      traffic, four triggers after the ring has filled; lossy,
+                      OVERFLOW on every window crossing that lost records
+   late_trigger       dense traffic with LATENCY 480 (large) or 110 (small),
+                      WINDOW 3, so the ring overflows; a trigger, then LATENCY
+                      512 or 128 with WINDOW 4 and a trigger whose window is
+                      freed, which must end with a timeout header, then a
+                      trigger under the new values
+   ================== ============================================================
+
 The regression runs every test with seed 1 and ``random`` with seeds 1, 2 and
 3, in both builds and in both simulators, from a random initial state in the
 simulator of record.
 
-3. Cover Points
+3. Targets
+==========
+
+The target tests run in the large build only and fail in the small build.
+Each prints one line ``TARGET name figure pass|miss``, and a miss fails the
+test. They are listed below.
+
+.. table:: Target tests
+
+   ============= ===================================== ============================
+   Test          Stimulus                              Lines printed
+   ============= ===================================== ============================
+   target_stream stream mode, rated traffic on four    stream_words_lost,
+                 sectors, 10^6 words (``+words``)      fine_time_within_one_bin,
+                                                       bcid_error_rate
+   target_trig   LATENCY 400, WINDOW 3, rated traffic, trig_matched_lost
+                 Poisson triggers at 4 MHz, at least
+                 2,000 triggers (``+triggers``)
+   ============= ===================================== ============================
+
+The stream figure is the words sent less the records received, plus the
+overflow counts. The timing figures follow the jitter-free truth of the
+matrix model. Each word is paired with the record of the same sector, group,
+pattern and flag whose timestamp (crossing start cycle x 16 + fine time) is
+nearest its truth bin. Fine time is within one bin when the two differ by at
+most one bin, and a BCID error is a record more than one bin off whose
+crossing differs from the crossing of the truth bin. A word without a record
+counts against both. The triggered figure is the number of timeout headers
+plus scoreboard errors, so a lost matched record also shows there.
+
+The results of one run (seed 1) are given below.
+
+.. table:: Measured targets
+
+   ======================== ========= ============
+   Figure                   Required  Measured
+   ======================== ========= ============
+   stream_words_lost        0         0
+   fine_time_within_one_bin 99.5%     99.510%
+   bcid_error_rate          1e-4      4.7e-5
+   trig_matched_lost        0         0
+   ======================== ========= ============
+
+The stream run carried 1,000,522 words and the triggered run 2,006 triggers.
+
+4. Cover Points
 ===============
 
 Each run prints the cover points below as ``cover:`` lines, and the tests
@@ -157,10 +303,101 @@ named against each are the ones meant to reach it.
    bc_resets        a BC reset reaches the design                        bc_reset
    bc_with_write    ``i_bc_rst`` and a BC_RST write in one cycle         bc_reset
    triggers         a trigger out of reset                               reset
+   trigger_headers  a type 2 header is accepted                          trig_latency
+   timeout_headers  a type 3 header is accepted                          trig_stall_timeout
    apb_refused      an access answered with ``o_pslverr``                none yet
    apb_wait_cycles  an access cycle without ``o_pready``                 every test
    ================ ==================================================== ===========
 
-Triggered mode, injection and calibration have no top-level test yet. The
-timing target of the requirements is not yet measured, although the matrix
-model keeps the jitter-free truth for it.
+5. Injection and Calibration Tests
+==================================
+
+These tests drive the injection and calibration engine and the register file
+through the ports only. An injection responder answers every rising edge of
+``o_inj`` with the words chosen for the test, 20 cycles later, the words of
+one sector 5 ns apart. The calibration word (group 0xFFF, pattern 0xFF, flag
+1) drives all 24 lines of a sector.
+
+Expected results come from the calibration predictor (``dmp_cal_model``),
+which is part of the reference model package. It takes the jittered pulses
+of the matrix model, finds the raw leading edges of every line, books the
+reference edges of the booking span and fills the 66 counts of every data
+line, then runs the offset pass. It predicts CAL_HIST, CAL_STAT, CAL_RANGE,
+CAL_EMPTY and CAL_OFS, and hands the loaded offsets to the reference model,
+which then predicts the stream. In these tests the offsets come from the
+calibration, not from the modelled skews. The predictor does not model the
+two places per sector for booked words awaiting their updates, so booked
+references are kept one pulse period apart.
+
+The tests are listed below. Each runs in both builds.
+
+.. table:: Injection, calibration and register tests
+
+   ============= ===============================================================
+   Test          Stimulus and checks
+   ============= ===============================================================
+   cal_daily     INJ_CFG with WIDTH 8 and PERIOD 480, one INJ_CTRL write with
+                 START and COUNT 90; the cycle and width of every pulse and
+                 INJ_STAT. Then CAL_CTRL START with PULSES 90 and the
+                 automatic load: every bin of six lines (parity lines
+                 included) in every sector, CAL_OFS, CAL_STAT, CAL_RANGE and
+                 CAL_EMPTY. The same with MANUAL set, leaving CAL_OFS alone,
+                 then 4,000 (large) or 1,500 (small) rated words streamed
+   cal_skew      data lines up to 23 bins either side of the reference, both
+                 parity lines at the extremes; no line out of range, and every
+                 streamed word rebuilt exactly
+   cal_range     lines 36 bins late and 34 bins early, and reference offsets
+                 of 20, 32 and 45 with lines whose result passes 0 or 63;
+                 CAL_RANGE and saturated offsets, then a stream run in which
+                 every word is rebuilt, flagged or counted
+   cal_two_words two calibration words 5 ns apart on sectors 0 and 2 (large)
+                 or on odd pulses (small); both words skipped, SKIPS, and
+                 histograms holding the single words only
+   cal_refused   INJ_CFG WIDTH refusals, CAL_CTRL START with PERIOD 255 and
+                 with PULSES 0, a calibration at PERIOD 256, a refused START
+                 that keeps the results, START during a calibration or a
+                 train, COUNT 0, STOP in a train, START and STOP in one write
+   cal_regs      reset values, read-back of every field, writes to read-only
+                 registers, refused values, unmapped addresses and sectors
+                 beyond the build; CAL_HIST reads during a calibration; a
+                 CAL_OFS write in the cycle of the calibration load; ERR_CNT
+                 clears while the counters step under traffic
+   analog_scan   after calibration, 1,024 groups with pattern 0xFF (8,192
+                 pixels), 64 groups per sector per pulse at PERIOD 480 and 90
+                 pulses each, hits counted from error-free records
+   scan_overflow 150 groups per sector per pulse (large) or 190 (small), 90
+                 pulses; the records missing must equal the overflow and
+                 lost-word counts
+   integrity     after calibration, 10^5 rated words (``+words``) with 3 ns
+                 skews and 60 ps jitter, which runs in about a minute
+   ============= ===============================================================
+
+In a stream run a record belongs to a word of its sector whose jitter-free
+reference bin lies within two bins of the record's time (crossing from the
+header BCID, times 192, plus fine time). An error-free record must rebuild
+such a word exactly. A word without an exact copy must have a record with the
+error bit within 32 bins, or is missing, and the missing words may not exceed
+the overflow and lost-word counts.
+
+A CAL_HIST read during a calibration may return the count before or after an
+update in flight. It is accepted between the predicted counts of the words
+booked 450 cycles before its setup phase and of those booked before its
+access phase completed. The cycle of the calibration load depends on the
+length of the offset pass, so cal_regs measures it. Two calibrations of 8
+pulses start at the same cycle in a crossing while CAL_STAT is polled back to
+back, and a third places a CAL_OFS write on the measured cycle, up to four
+times until both fall in one cycle. On a tie the APB value must win, and
+otherwise the later of the two.
+
+The target lines of these tests are ``TARGET analog_scan`` and ``TARGET
+integrity``. The results of one run (seed 1) are given below, the same in
+both builds and both simulators.
+
+.. table:: Measured calibration targets
+
+   ============ ============================== ========= ========
+   Figure       Counted as                     Required  Measured
+   ============ ============================== ========= ========
+   analog_scan  pixels within 5% of 90 hits    99.9%     100.000%
+   integrity    words rebuilt exactly          99.99%    100.000%
+   ============ ============================== ========= ========

@@ -268,6 +268,10 @@ class dmp_env;
     write_ok(ADDR_MODE, mode);
   endtask
 
+  task set_trg_cfg(int latency, int window);
+    write_ok(ADDR_TRG_CFG, (window << 16) | latency);
+  endtask
+
   task check_id();
     int unsigned value;
     read_ok(ADDR_ID, value);
@@ -319,5 +323,6 @@ class dmp_env;
              resets, sink.split_by_reset, bc_resets, bc_and_write, triggers_sent);
     $display("cover: apb_writes %0d apb_reads %0d apb_refused %0d apb_wait_cycles %0d inj_pulses %0d",
              apb.writes, apb.reads, apb.refused, apb.waits_seen, inj_pulses);
+    $display("cover: trigger_headers %0d timeout_headers %0d", sink.trigger_headers, sink.timeout_headers);
   endfunction
 endclass

@@ -14,16 +14,26 @@ localparam int NUM_COUNTERS   = 6;
 localparam int OFFSET_MAX     = 63;
 localparam int OFFSET_CENTRE  = 32;
 
+// ERR_CNT fields
+localparam int CNT_MERGED     = 0;
+localparam int CNT_PARITY     = 1;
+localparam int CNT_OVERFLOW   = 2;
+localparam int CNT_STUCK      = 3;
+localparam int CNT_LATE       = 4;
+localparam int CNT_LOST       = 5;
+
 // register addresses
 localparam int unsigned ADDR_ID       = 'h00000;
 localparam int unsigned ADDR_BUILD    = 'h00004;
 localparam int unsigned ADDR_MODE     = 'h00008;
 localparam int unsigned ADDR_BC_RST   = 'h0000C;
+localparam int unsigned ADDR_TRG_CFG  = 'h00010;
 localparam int unsigned ADDR_ERR_CNT  = 'h00100;
 localparam int unsigned ADDR_CAL_OFS  = 'h00400;
 
 localparam int unsigned MODE_OFF      = 0;
 localparam int unsigned MODE_STREAM   = 1;
+localparam int unsigned MODE_TRIGGERED = 2;
 localparam int unsigned MODE_PENDING  = 'h100;
 
 // line map

@@ -17,6 +17,9 @@ package dmp_env_pkg;
   `include "dmp_env_sink.svh"
   `include "dmp_env_apb.svh"
   `include "dmp_env.svh"
+  `include "dmp_env_inj.svh"
+  `include "dmp_env_tests_cal.svh"
+  `include "dmp_env_tests_trig.svh"
   `include "dmp_env_tests.svh"
   // verilator lint_on WIDTHEXPAND
 endpackage

@@ -39,13 +39,23 @@ class dmp_sink;
   longint hold_run;
   longint longest_hold;
   longint split_by_reset;
+  longint trigger_headers;
+  longint timeout_headers;
+  longint overflow_headers;
   int     errors;
+  bit     trace;
+
+  // first accepted type 2 header of a watched trigger ID
+  bit        watch_on;
+  bit [7:0]  watch_id;
+  longint    watch_seen = -1;
 
   function new(dmp_env_cfg cfg, dmp_rng rng, dmp_scoreboard sb);
     this.cfg          = cfg;
     this.rng          = rng;
     this.sb           = sb;
     this.ready_low_pm = cfg.ready_low_pm;
+    this.trace        = $test$plusargs("trace");
   endfunction
 
   function void fail(longint cycle, string msg);
@@ -150,8 +160,13 @@ class dmp_sink;
     end
     words++;
     last_word_cycle = cycle;
+    if (trace) $display("trace: cycle %0d %s", cycle, decode_word(data, ctrl));
     if (ctrl) begin
       headers++;
+      if (data[31:30] == 2'd2) trigger_headers++;
+      if (data[31:30] == 2'd3) timeout_headers++;
+      if (data[0]) overflow_headers++;
+      if (watch_on && watch_seen < 0 && data[31:30] == 2'd2 && data[17:10] == watch_id) watch_seen = cycle;
     end else begin
       records++;
       fine = data[8:1];

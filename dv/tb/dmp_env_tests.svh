@@ -3,14 +3,18 @@
 // =============================================================================
 
 class dmp_tests;
-  dmp_env     env;
-  dmp_env_cfg cfg;
+  dmp_env        env;
+  dmp_env_cfg    cfg;
+  dmp_trig_tests trig = new();
+  dmp_cal_tests  cal  = new();
 
   // ---------------------------------------------------------------------------
   // Settings per test, applied before the environment is built
   // ---------------------------------------------------------------------------
   function bit configure(string name, dmp_env_cfg cfg);
     this.cfg = cfg;
+    if (trig.configure(name, cfg)) return 1'b1;
+    if (cal.configure(name, cfg)) return 1'b1;
     case (name)
       "lines", "fine_time": begin
         cfg.max_skew_ps   = 0;
@@ -19,7 +23,11 @@ class dmp_tests;
       "straddle": begin
         cfg.jitter_rms_ps = 0;
       end
-      "random", "bc_reset", "reset", "stall", "mode": ;
+      "stuck_limit": begin
+        cfg.max_skew_ps   = 0;
+        cfg.jitter_rms_ps = 0;
+      end
+      "random", "bc_reset", "reset", "stall", "mode", "stuck_saturate": ;
       default: return 1'b0;
     endcase
     return 1'b1;
@@ -27,6 +35,14 @@ class dmp_tests;
 
   task run(dmp_env env, string name);
     this.env = env;
+    if (trig.owns(name)) begin
+      trig.run(env, name);
+      return;
+    end
+    if (cal.owns(name)) begin
+      cal.run(env, name);
+      return;
+    end
     case (name)
       "lines":     test_lines();
       "fine_time": test_fine_time();
@@ -36,6 +52,8 @@ class dmp_tests;
       "reset":     test_reset();
       "stall":     test_stall();
       "mode":      test_mode();
+      "stuck_limit": test_stuck_limit();
+      "stuck_saturate": test_stuck_saturate();
       default:     env.fail({"unknown test ", name});
     endcase
   endtask
@@ -262,4 +280,7 @@ class dmp_tests;
     run_for(1500);
     env.drain();
   endtask
+
+  `include "dmp_env_tests_mut.svh"
+  `include "dmp_env_tests_cov.svh"
 endclass

@@ -60,8 +60,14 @@ package dmp_model_pkg;
   localparam int          STUCK_TOL        = 16;
   localparam int          COUNT_TOL        = 24;
   localparam int          DROP_TOL         = 64;
+  localparam int          TRIG_TOL         = 64;
+  localparam int          EVICT_TOL        = 64;
   localparam int          RESYNC_DEPTH     = 8;
   localparam int          MAX_REPORTED     = 10;
+
+  // trigger queue and ring
+  localparam int          TRIG_QUEUE_DEPTH = 16;
+  localparam int          FREE_LAG_RECORDS = 5;
 
   // ===========================================================================
   // Types
@@ -102,7 +108,25 @@ package dmp_model_pkg;
     bit          ctrl;
     longint      xing;
     int          record;
+    int          trig;
   } dmp_exp_word_t;
+
+  // one served trigger and the words of its readout
+  typedef struct {
+    int          first_word;
+    int          end_word;
+    int unsigned id;
+    int unsigned bcid;
+    longint      evict_cycle;
+    bit          timeout;
+  } dmp_trig_group_t;
+
+  // outcome of a trigger as seen at the output
+  typedef enum int {
+    TRIG_READ     = 0,
+    TRIG_TIMEOUT  = 1,
+    TRIG_PARTIAL  = 2
+  } dmp_trig_outcome_e;
 
   typedef struct {
     longint      cycle;
@@ -208,6 +232,16 @@ package dmp_model_pkg;
     int            group_word[$];
     int            num_stream_records;
 
+    // triggers
+    dmp_trig_group_t trig_groups[$];
+    int            cur_trig;
+    longint        lost_triggers[$];
+    int            num_triggered_xings;
+
+    // overflow count of the triggered ring, as a range
+    longint        ring_drop_lo[MAX_SECTORS];
+    longint        ring_drop_hi[MAX_SECTORS];
+
     // counters, as a range
     longint        count_lo[MAX_SECTORS][NUM_COUNTERS];
     longint        count_hi[MAX_SECTORS][NUM_COUNTERS];
@@ -221,6 +255,11 @@ package dmp_model_pkg;
       this.release_cycle = release_cycle;
       this.end_raw       = end_raw;
       this.final_epoch   = final_epoch;
+      cur_trig           = -1;
+      foreach (ring_drop_lo[s]) begin
+        ring_drop_lo[s] = 0;
+        ring_drop_hi[s] = 0;
+      end
       foreach (count_lo[s, f]) begin
         count_lo[s][f] = 0;
         count_hi[s][f] = 0;
@@ -258,6 +297,7 @@ package dmp_model_pkg;
     int               num_sectors;
     int               index_depth;
     int               max_latency;
+    int               ring_depth;
 
     // inputs
     longint           pulse_events[MAX_SECTORS*NUM_LINES][$];
@@ -278,6 +318,7 @@ package dmp_model_pkg;
       num_sectors      = small_build ? 1 : 4;
       index_depth      = small_build ? 192 : 640;
       max_latency      = small_build ? 128 : 512;
+      ring_depth       = small_build ? 512 : 2048;
       input_errors     = 0;
       computed         = 0;
     endfunction
@@ -757,10 +798,11 @@ package dmp_model_pkg;
                                     int unsigned id, int unsigned win_idx);
       dmp_exp_word_t hdr;
       hdr.word   = {2'(kind), 12'(bcid), 8'(id), 2'(win_idx), 8'd0};
-      hdr.care   = ~(32'd1 << BIT_DROP);
+      hdr.care   = ~((32'd1 << BIT_DROP) | (32'd1 << BIT_TRIG_LOST));
       hdr.ctrl   = 1;
       hdr.xing   = xing;
       hdr.record = -1;
+      hdr.trig   = e.cur_trig;
       e.group_word.push_back(e.words.size());
       e.words.push_back(hdr);
     endfunction
@@ -778,15 +820,17 @@ package dmp_model_pkg;
         w.ctrl   = 0;
         w.xing   = xing;
         w.record = list[i];
+        w.trig   = e.cur_trig;
         e.words.push_back(w);
         e.num_stream_records++;
       end
     endfunction
 
     local function void build_output(dmp_model_epoch e, dmp_timeline trg_cfg);
-      int ordered[MAX_SECTORS][$];
-      int by_xing[longint][$];
-      int next_trigger;
+      int     ordered[MAX_SECTORS][$];
+      int     by_xing[longint][$];
+      int     next_trigger;
+      longint serve_bound[$];
 
       // records of each sector by crossing, then reference time
       foreach (e.records[i]) ordered[e.records[i].sector].push_back(i);
@@ -823,12 +867,15 @@ package dmp_model_pkg;
         end
 
         while (next_trigger < triggers.size()) begin
-          longint      raw;
-          int unsigned cfg;
-          longint      latency;
-          int          window;
-          longint      first;
-          bit          freed;
+          longint          raw;
+          int unsigned     cfg;
+          longint          latency;
+          int              window;
+          longint          first;
+          longint          last;
+          bit              freed;
+          int              waiting;
+          dmp_trig_group_t group;
           raw = triggers[next_trigger].cycle - e.release_cycle;
           if (raw >= e.xing_start[k+1]) break;
           next_trigger++;
@@ -838,10 +885,37 @@ package dmp_model_pkg;
           latency = cfg & 10'h3FF;
           window  = (cfg >> 16) & 3'h7;
           first   = k - latency;
-          freed   = first < 0;
+          last    = first + window - 1;
+
+          // A trigger is served once its last window crossing has closed, so
+          // triggers whose windows are still open are surely queued.
+          waiting = 0;
+          foreach (serve_bound[i]) if (serve_bound[i] > raw) waiting++;
+          if (waiting >= TRIG_QUEUE_DEPTH) begin
+            e.lost_triggers.push_back(triggers[next_trigger-1].cycle);
+            for (int s = 0; s < num_sectors; s++) void'(e.count_event(s, CNT_LATE, raw, COUNT_TOL, 1));
+            continue;
+          end
+          begin
+            longint bound;
+            bound = (last + 1 < e.xing_start.size()) ? e.xing_start[last+1] : FOREVER;
+            if (serve_bound.size() > 0 && serve_bound[$] > bound) bound = serve_bound[$];
+            serve_bound.push_back(bound);
+          end
+
+          freed = first < 0;
           for (int c = 0; c < window && !freed; c++) begin
             if (e.xing_mode[first+c] != MODE_TRIGGERED) freed = 1;
           end
+          if (!freed) freed = freed_before(e, trg_cfg, first, k);
+
+          e.cur_trig        = e.trig_groups.size();
+          group.first_word  = e.words.size();
+          group.id          = triggers[next_trigger-1].id;
+          group.bcid        = e.xing_bcid[k];
+          group.timeout     = freed;
+          group.evict_cycle = (first >= 0 && first + index_depth - 7 < e.xing_start.size()) ?
+                              e.release_cycle + e.xing_start[first+index_depth-7] : FOREVER;
           if (freed) begin
             push_header(e, HDR_TIMEOUT, k, e.xing_bcid[k], triggers[next_trigger-1].id, 0);
             for (int s = 0; s < num_sectors; s++) void'(e.count_event(s, CNT_LATE, raw, COUNT_TOL, 1));
@@ -851,8 +925,98 @@ package dmp_model_pkg;
               push_records(e, first + c, by_xing);
             end
           end
+          group.end_word = e.words.size();
+          e.trig_groups.push_back(group);
+          e.cur_trig = -1;
         end
       end
+
+      ring_overflow(e, trg_cfg, by_xing);
+    endfunction
+
+    // Crossing `first` was freed before a trigger of crossing k if a crossing
+    // closed before k reached first + LATENCY + WINDOW - 1 under the TRG_CFG
+    // of its close. Closes within the trigger's own crossing are left out.
+    local function bit freed_before(dmp_model_epoch e, dmp_timeline trg_cfg, longint first, longint k);
+      for (longint c = first; c <= k - 2; c++) begin
+        int unsigned cfg;
+        cfg = trg_cfg.get(e.xing_start[c+1]);
+        if (c >= first + (cfg & 10'h3FF) + ((cfg >> 16) & 3'h7) - 1) return 1;
+      end
+      return 0;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Ring occupancy in triggered mode
+    // -------------------------------------------------------------------------
+    // Crossing c is freed when crossing c + LATENCY + WINDOW - 1 closes, which
+    // is when the start marker of the next crossing passes the hold, just
+    // ahead of its first record. The low count frees there and the high count
+    // frees FREE_LAG_RECORDS records later. Records of other modes never
+    // stay in the ring.
+    local function void ring_overflow(dmp_model_epoch e, dmp_timeline trg_cfg, ref int by_xing[longint][$]);
+      for (int lag = 0; lag < 2; lag++) begin
+        for (int s = 0; s < num_sectors; s++) begin
+          longint stored[longint];
+          longint used;
+          longint oldest;
+          longint dropped;
+          used    = 0;
+          oldest  = 0;
+          dropped = 0;
+          for (int k = 0; k + 1 < e.xing_start.size(); k++) begin
+            int unsigned cfg;
+            longint      keep_from;
+            int          seen;
+            if (e.xing_mode[k] != MODE_TRIGGERED) begin
+              while (oldest < k) begin
+                if (stored.exists(oldest)) used -= stored[oldest];
+                oldest++;
+              end
+              oldest = k + 1;
+              continue;
+            end
+            cfg       = trg_cfg.get(e.xing_start[k]);
+            keep_from = k - (cfg & 10'h3FF) - ((cfg >> 16) & 3'h7) + 1;
+            seen      = 0;
+            if (lag == 0) begin
+              while (oldest < keep_from) begin
+                if (stored.exists(oldest)) used -= stored[oldest];
+                oldest++;
+              end
+            end
+            stored[k] = 0;
+            if (by_xing.exists(k)) begin
+              for (int i = 0; i < by_xing[k].size(); i++) begin
+                if (e.records[by_xing[k][i]].sector != s) continue;
+                if (lag == 1 && seen == FREE_LAG_RECORDS) begin
+                  while (oldest < keep_from) begin
+                    if (stored.exists(oldest)) used -= stored[oldest];
+                    oldest++;
+                  end
+                end
+                seen++;
+                if (used >= ring_depth) dropped++;
+                else begin
+                  used++;
+                  stored[k]++;
+                end
+              end
+            end
+            if (lag == 1) begin
+              while (oldest < keep_from) begin
+                if (stored.exists(oldest)) used -= stored[oldest];
+                oldest++;
+              end
+            end
+          end
+          if (lag == 0) e.ring_drop_lo[s] = dropped;
+          else e.ring_drop_hi[s] = dropped;
+        end
+      end
+      e.num_triggered_xings = 0;
+      for (int k = 0; k + 1 < e.xing_start.size(); k++)
+        if (e.xing_mode[k] == MODE_TRIGGERED) e.num_triggered_xings++;
     endfunction
 
     // -------------------------------------------------------------------------
@@ -905,6 +1069,11 @@ package dmp_model_pkg;
     bit             missed[longint];
     longint         merged_fixed_lo;
     longint         merged_fixed_hi;
+    longint         late_adjust;
+    longint         timeout_headers;
+    longint         trig_lost_flags;
+    int             alt_outcome[int];
+    int             require_timeout_ids[$];
     string          reports[$];
 
     function new(dmp_ref_model model);
@@ -921,12 +1090,19 @@ package dmp_model_pkg;
       timing_sink = sink;
     endfunction
 
+    // the last trigger with this ID must end with a timeout header
+    function void require_timeout(int unsigned id);
+      require_timeout_ids.push_back(id);
+    endfunction
+
     function void dut_word(longint cycle, int unsigned word, bit ctrl);
       dmp_dut_word_t w;
       if (ctrl && word == 0) return;
       w.cycle = cycle;
       w.word  = word;
       w.ctrl  = ctrl;
+      if (ctrl && word[31:30] == HDR_TIMEOUT) timeout_headers++;
+      if (ctrl && word[BIT_TRIG_LOST]) trig_lost_flags++;
       dut_words.push_back(w);
     endfunction
 
@@ -962,6 +1138,53 @@ package dmp_model_pkg;
 
     local function bit same(dmp_exp_word_t x, bit [31:0] care, dmp_dut_word_t w);
       return x.ctrl == w.ctrl && ((x.word ^ w.word) & care) == 0;
+    endfunction
+
+    // a type 3 header for a trigger expected to be read out
+    local function bit is_timeout_of(dmp_trig_group_t g, dmp_dut_word_t w);
+      return !g.timeout && w.ctrl && w.word[31:30] == HDR_TIMEOUT && w.word[17:10] == g.id[7:0] &&
+             w.word[29:18] == g.bcid[11:0];
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Lost triggers against TRIG_LOST
+    // -------------------------------------------------------------------------
+    // Each lost trigger is flagged on a header leaving after it and no later
+    // than the first header that leaves TRIG_TOL cycles after it. A flag
+    // covers every loss since the flag before.
+    local function void check_trig_lost(dmp_model_epoch e, ref dmp_dut_word_t seen[$]);
+      longint hdr_cycle[$];
+      bit     hdr_flag[$];
+      int     next_loss;
+      foreach (seen[j]) begin
+        if (!seen[j].ctrl) continue;
+        hdr_cycle.push_back(seen[j].cycle);
+        hdr_flag.push_back(seen[j].word[BIT_TRIG_LOST]);
+      end
+      next_loss = 0;
+      foreach (hdr_cycle[h]) begin
+        int covered;
+        if (!hdr_flag[h]) continue;
+        covered = 0;
+        while (next_loss < e.lost_triggers.size() && e.lost_triggers[next_loss] <= hdr_cycle[h]) begin
+          longint due;
+          due = FOREVER;
+          foreach (hdr_cycle[k]) begin
+            if (hdr_cycle[k] >= e.lost_triggers[next_loss] + TRIG_TOL) begin
+              due = hdr_cycle[k];
+              break;
+            end
+          end
+          if (hdr_cycle[h] > due)
+            fail($sformatf("cycle %0d: TRIG_LOST for the trigger lost in cycle %0d comes after the header of cycle %0d",
+                           hdr_cycle[h], e.lost_triggers[next_loss], due));
+          next_loss++;
+          covered++;
+        end
+        if (covered == 0) fail($sformatf("cycle %0d: TRIG_LOST set with no trigger lost since the flag before", hdr_cycle[h]));
+      end
+      for (; next_loss < e.lost_triggers.size(); next_loss++)
+        fail($sformatf("trigger lost in cycle %0d is never flagged with TRIG_LOST", e.lost_triggers[next_loss]));
     endfunction
 
     // -------------------------------------------------------------------------
@@ -1006,11 +1229,29 @@ package dmp_model_pkg;
       int     i;
       int     j;
       longint lost;
-      i    = 0;
-      j    = 0;
-      lost = 0;
+      i           = 0;
+      j           = 0;
+      lost        = 0;
+      late_adjust = 0;
       while (i < e.words.size() && j < seen.size()) begin
         int skip;
+
+        // eviction of a waiting trigger's window, or of a readout under way
+        if (e.words[i].trig >= 0 && is_timeout_of(e.trig_groups[e.words[i].trig], seen[j])) begin
+          dmp_trig_group_t g;
+          g = e.trig_groups[e.words[i].trig];
+          if (seen[j].cycle < g.evict_cycle - EVICT_TOL)
+            fail($sformatf("cycle %0d: timeout for trigger %0d before its window could be evicted (cycle %0d)",
+                           seen[j].cycle, g.id, g.evict_cycle));
+          alt_outcome[(e.index << 20) + e.words[i].trig] = (i > g.first_word) ? TRIG_PARTIAL : TRIG_TIMEOUT;
+          late_adjust++;
+          words_compared++;
+          headers_matched++;
+          i = g.end_word;
+          j++;
+          continue;
+        end
+
         if (same(e.words[i], e.words[i].care, seen[j])) begin
           if (seen[j].ctrl && seen[j].word[BIT_DROP] && lost == 0)
             fail($sformatf("cycle %0d: DROP set with nothing dropped: %s", seen[j].cycle,
@@ -1090,20 +1331,31 @@ package dmp_model_pkg;
       return e.release_cycle + e.xing_start[k];
     endfunction
 
+    // close_cycle is the cycle of the header that follows the crossing. Loss
+    // without OVERFLOW is eviction, so it cannot come before the eviction.
     local function void close_group(dmp_model_epoch e, int x, int next_record, bit overflow,
-                                    bit has_header, ref longint lost);
+                                    bit has_header, longint close_cycle, int skipped, bit full_around,
+                                    ref longint lost);
       int last;
       int dropped;
       last    = (x + 1 < e.group_word.size()) ? e.group_word[x+1] : e.words.size();
-      dropped = 0;
+      dropped = skipped;
       for (int i = next_record; i < last; i++) begin
         note_missing(e, i);
         dropped++;
       end
-      lost += dropped;
+      lost += dropped - skipped;
       if (has_header && overflow && dropped == 0)
         fail($sformatf("crossing %0d: OVERFLOW set but every record was sent", e.words[e.group_word[x]].xing));
-      if (dropped > 0 && !(has_header && overflow)) evicted_xings.push_back(e.words[e.group_word[x]].xing);
+      if (dropped > 0 && !(has_header && overflow)) begin
+        if (close_cycle + DROP_TOL < evict_cycle(e, int'(e.words[e.group_word[x]].xing)))
+          fail($sformatf("cycle %0d: crossing %0d lost %0d records to a full ring, but %s", close_cycle,
+                         e.words[e.group_word[x]].xing, dropped,
+                         has_header ? "its header has no OVERFLOW" : "sent no header with OVERFLOW"));
+        // An evicted crossing whose records all went to a full ring had
+        // nothing unsent, so it owes no DROP.
+        if (!(full_around && !has_header)) evicted_xings.push_back(e.words[e.group_word[x]].xing);
+      end
     endfunction
 
     local function void compare_lossy(dmp_model_epoch e, ref dmp_dut_word_t seen[$]);
@@ -1113,8 +1365,11 @@ package dmp_model_pkg;
       int        next_record;
       bit        overflow;
       longint    lost;
+      int        skipped;
 
-      header_care        = ~((32'd1 << BIT_DROP) | (32'd1 << BIT_OVERFLOW));
+      skipped            = 0;
+      header_care        = ~((32'd1 << BIT_DROP) | (32'd1 << BIT_OVERFLOW) | (32'd1 << BIT_TRIG_LOST));
+      late_adjust        = 0;
       evicted_xings.delete();
       drop_cycles.delete();
       header_cycles.delete();
@@ -1141,9 +1396,11 @@ package dmp_model_pkg;
           end
 
           // close the open crossing and those skipped without a header
-          if (group >= 0) close_group(e, group, next_record, overflow, 1, lost);
+          if (group >= 0) close_group(e, group, next_record, overflow, 1, seen[j].cycle, skipped, 0, lost);
           for (int x = next_group; x < found; x++)
-            close_group(e, x, e.group_word[x] + 1, 0, 0, lost);
+            close_group(e, x, e.group_word[x] + 1, 0, 0, seen[j].cycle, 0,
+                        group >= 0 && overflow && seen[j].word[BIT_OVERFLOW], lost);
+          skipped = 0;
 
           header_cycles.push_back(seen[j].cycle);
           if (seen[j].word[BIT_DROP]) drop_cycles.push_back(seen[j].cycle);
@@ -1175,17 +1432,17 @@ package dmp_model_pkg;
           for (int i = next_record; i < found; i++) begin
             note_missing(e, i);
             lost++;
+            skipped++;
           end
-          if (found > next_record && !overflow) evicted_xings.push_back(e.words[e.group_word[group]].xing);
           next_record = found + 1;
           matched(e, found, seen[j]);
         end
       end
 
-      if (group >= 0) close_group(e, group, next_record, overflow, 1, lost);
+      if (group >= 0) close_group(e, group, next_record, overflow, 1, FOREVER, skipped, 0, lost);
       if (e.final_epoch) begin
         for (int x = next_group; x < e.group_word.size(); x++)
-          close_group(e, x, e.group_word[x] + 1, 0, 0, lost);
+          close_group(e, x, e.group_word[x] + 1, 0, 0, FOREVER, 0, 0, lost);
       end
 
       // DROP goes on the next header to leave after an eviction, which can
@@ -1235,6 +1492,15 @@ package dmp_model_pkg;
         if (field == CNT_OVERFLOW) begin
           lo = missing[sector];
           hi = missing[sector];
+          if (lossy && e.num_triggered_xings > 0) begin
+            // records of crossings no trigger asked for are counted too
+            if (e.ring_drop_lo[sector] > lo) lo = e.ring_drop_lo[sector];
+            hi = e.ring_drop_hi[sector];
+          end
+        end
+        if (field == CNT_LATE) begin
+          lo += late_adjust;
+          hi += late_adjust;
         end
         checked++;
         if (dut_count[key] < lo || dut_count[key] > hi) begin
@@ -1256,6 +1522,27 @@ package dmp_model_pkg;
     endfunction
 
     // -------------------------------------------------------------------------
+    // Trigger outcomes
+    // -------------------------------------------------------------------------
+    function dmp_trig_outcome_e outcome(dmp_model_epoch e, int g);
+      int key;
+      key = (e.index << 20) + g;
+      if (alt_outcome.exists(key)) return dmp_trig_outcome_e'(alt_outcome[key]);
+      return e.trig_groups[g].timeout ? TRIG_TIMEOUT : TRIG_READ;
+    endfunction
+
+    local function void check_required_timeouts(dmp_model_epoch e);
+      foreach (require_timeout_ids[k]) begin
+        int found;
+        found = -1;
+        foreach (e.trig_groups[g]) if (e.trig_groups[g].id == require_timeout_ids[k]) found = g;
+        if (found < 0) fail($sformatf("trigger %0d was never served", require_timeout_ids[k]));
+        else if (outcome(e, found) == TRIG_READ)
+          fail($sformatf("trigger %0d was read out, not ended by a timeout header", require_timeout_ids[k]));
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
     // Final check
     // -------------------------------------------------------------------------
     function int final_check(longint end_cycle);
@@ -1272,6 +1559,7 @@ package dmp_model_pkg;
       merged_fixed_hi = 0;
       foreach (missing[s]) missing[s] = 0;
       missed.delete();
+      alt_outcome.delete();
       reports.delete();
       timing.delete();
 
@@ -1300,10 +1588,13 @@ package dmp_model_pkg;
           next_word++;
         end
         expected_words += e.words.size();
+        if ($test$plusargs("trace")) foreach (e.words[k]) $display("expect: %s", show_expected(e, k));
         foreach (e.unsupported[k]) fail({"not predicted by the model: ", e.unsupported[k]});
         if (lossy) compare_lossy(e, seen);
         else compare_exact(e, seen);
+        check_trig_lost(e, seen);
       end
+      check_required_timeouts(model.epochs[$]);
 
       last = model.epochs[$];
       compare_counters(last, counters_checked);
@@ -1314,6 +1605,13 @@ package dmp_model_pkg;
                lossy ? "lossy" : "exact");
       $display("SCOREBOARD: %0d model records in %0d epochs, %0d counters checked",
                model.num_records(), model.epochs.size(), counters_checked);
+      $display("SCOREBOARD: %0d triggers served, %0d lost, %0d timeout headers, %0d TRIG_LOST flags",
+               last.trig_groups.size(), last.lost_triggers.size(), timeout_headers, trig_lost_flags);
+      if (last.num_triggered_xings > 0) begin
+        for (int s = 0; s < model.num_sectors; s++)
+          $display("SCOREBOARD: sector %0d, triggered ring drops %0d to %0d predicted", s,
+                   last.ring_drop_lo[s], last.ring_drop_hi[s]);
+      end
       if (lossy) begin
         for (int s = 0; s < model.num_sectors; s++)
           $display("SCOREBOARD: sector %0d, %0d records missing", s, missing[s]);
@@ -1325,4 +1623,5 @@ package dmp_model_pkg;
     endfunction
   endclass
 
+  `include "dmp_model_cal.svh"
 endpackage

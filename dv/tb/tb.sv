@@ -155,6 +155,7 @@ module tb;
     env.read_counters();
     env.report();
     errors = sb.final_check(env.cycle);
+    errors += tests.trig.report_targets(errors);
     errors += env.env_errors();
     finish(errors);
   end
