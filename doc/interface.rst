@@ -386,7 +386,8 @@ The special cases are listed below.
 
 A write of CAL_CTRL with START set, completing in cycle *W*, is refused when
 PULSES is 0 or INJ_CFG.PERIOD is under 256. A refused START sets
-CAL_STAT.REFUSED, clears DONE and changes nothing else. It is ignored, with
+CAL_STAT.REFUSED, clears DONE and changes nothing else, and the write itself
+completes without ``o_pslverr``. It is ignored, with
 no effect at all, while a calibration or an injection train runs. An accepted
 START sets BUSY and clears DONE, REFUSED, RANGE, EMPTY, SKIPS, CAL_RANGE and
 CAL_EMPTY in cycle *W + 1*. It then runs these steps:
@@ -400,10 +401,13 @@ CAL_EMPTY in cycle *W + 1*. It then runs these steps:
    *PL* the first cycle of the last pulse, are booked or skipped. The words
    must reach the samplers within that span.
 4. Once the increments of the last booked word are written, the offset pass
-   computes a result for every data line of every sector.
+   computes a result for every data line of every sector, reading each line's
+   17 histogram words once. CAL_RANGE, CAL_EMPTY and their CAL_STAT bits are
+   reported with and without MANUAL.
 5. Without MANUAL the results are loaded into CAL_OFS in the first cycle of a
    crossing (cycle in crossing 0) after the pass. BUSY falls and DONE rises in
-   the cycle after the load, or after the pass with MANUAL set.
+   the cycle after the load, or after the pass with MANUAL set. The pass time
+   is not part of the interface, so software polls CAL_STAT.DONE.
 
 Cycle numbers refer to the cycle in which a sample vector is at ``i_samp_p``
 and ``i_samp_n``. Edges are those of section 5.1, at most one per line and
@@ -506,7 +510,7 @@ The fields are listed below. Bits not listed read 0 and ignore writes.
    BUILD         31:16   RING_DEPTH   ring entries per sector
    MODE          1:0     MODE         0 off, 1 stream, 2 triggered; 3 is refused
    MODE          8       PENDING      RO, a mode change is pending
-   BC_RST        any     n/a          a write resets the bunch-crossing counter
+   BC_RST        any     n/a          a write resets the bunch-crossing counter, reads 0
    TRG_CFG       9:0     LATENCY      1 to maximum latency; others refused
    TRG_CFG       18:16   WINDOW       1 to 4; others refused
    ASM_CFG       3:0     WINDOW       assembly window, bins either side (12)

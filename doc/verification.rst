@@ -64,16 +64,16 @@ joined into one 32-bit word first, and a word split by a reset is discarded.
 
 .. table:: Output checks
 
-   ============================================ ==============================
-   Rule                                         Cycles checked
-   ============================================ ==============================
-   ``o_valid`` low                              every reset cycle after the first
-   ``o_valid`` high                             from the second cycle after reset
-   data, ``o_ctrl``, ``o_first`` hold           while ``o_valid`` and not ``i_ready``
-   ``o_first`` high                             every valid cycle, large build
-   first beat, then second beat, same ``o_ctrl`` every accepted beat, small build
-   no unknown output                            every valid cycle
-   ============================================ ==============================
+   ============================================== ======================================
+   Rule                                           Cycles checked
+   ============================================== ======================================
+   ``o_valid`` low                                every reset cycle after the first
+   ``o_valid`` high                               from the second cycle after reset
+   data, ``o_ctrl``, ``o_first`` hold             while ``o_valid`` and not ``i_ready``
+   ``o_first`` high                               every valid cycle, large build
+   first beat, then second beat, same ``o_ctrl``  every accepted beat, small build
+   no unknown output                              every valid cycle
+   ============================================== ======================================
 
 1.3 APB model
 -------------
@@ -326,8 +326,8 @@ line, then runs the offset pass. It predicts CAL_HIST, CAL_STAT, CAL_RANGE,
 CAL_EMPTY and CAL_OFS, and hands the loaded offsets to the reference model,
 which then predicts the stream. In these tests the offsets come from the
 calibration, not from the modelled skews. The predictor does not model the
-two places per sector for booked words awaiting their updates, so booked
-references are kept one pulse period apart.
+two places per sector for booked words awaiting their updates, so no test
+books more than two words per sector and pulse.
 
 The tests are listed below. Each runs in both builds.
 
@@ -353,10 +353,20 @@ The tests are listed below. Each runs in both builds.
    cal_two_words two calibration words 5 ns apart on sectors 0 and 2 (large)
                  or on odd pulses (small); both words skipped, SKIPS, and
                  histograms holding the single words only
+   cal_booking   two calibration words per sector and pulse, reference edges
+                 63, 64, 65 and 80 bins apart in turn, no jitter; every bin of
+                 every line, so a second reference pairing with the first
+                 word's edges is checked too
    cal_refused   INJ_CFG WIDTH refusals, CAL_CTRL START with PERIOD 255 and
                  with PULSES 0, a calibration at PERIOD 256, a refused START
                  that keeps the results, START during a calibration or a
                  train, COUNT 0, STOP in a train, START and STOP in one write
+   inj_cases     INJ_CFG written during a train (acts on the next), INJ_STAT
+                 in mid-train, STOP during a calibration (ignored)
+   cal_reset     reset during the pulses of a calibration, a CAL_STAT read
+                 whose setup phase lies in the last reset cycle, reset values
+                 of the results and histograms, no further pulse; then a
+                 calibration in stream mode and a stream run
    cal_regs      reset values, read-back of every field, writes to read-only
                  registers, refused values, unmapped addresses and sectors
                  beyond the build; CAL_HIST reads during a calibration; a

@@ -27,7 +27,7 @@ class dmp_tests;
         cfg.max_skew_ps   = 0;
         cfg.jitter_rms_ps = 0;
       end
-      "random", "bc_reset", "reset", "stall", "mode", "stuck_saturate": ;
+      "random", "bc_reset", "reset", "stall", "mode", "stuck_saturate", "reg_reset": ;
       default: return 1'b0;
     endcase
     return 1'b1;
@@ -54,6 +54,7 @@ class dmp_tests;
       "mode":      test_mode();
       "stuck_limit": test_stuck_limit();
       "stuck_saturate": test_stuck_saturate();
+      "reg_reset":   test_reg_reset();
       default:     env.fail({"unknown test ", name});
     endcase
   endtask

@@ -171,15 +171,7 @@ class dmp_cal_tests;
     env.wait_cycles(2 * period);
     if (value != ((count << 16) | STAT_DONE)) env.fail($sformatf("INJ_STAT reads %08h after the train", value));
 
-    if (mon.rise_cycles.size() - first != count)
-      env.fail($sformatf("o_inj fired %0d pulses, expected %0d", mon.rise_cycles.size() - first, count));
-    for (int k = 0; k < count && first + k < mon.rise_cycles.size(); k++) begin
-      if (mon.rise_cycles[first+k] != w + 1 + longint'(k) * period)
-        env.fail($sformatf("pulse %0d rose in cycle %0d, expected %0d", k, mon.rise_cycles[first+k],
-                           w + 1 + longint'(k) * period));
-      if (first + k < mon.widths.size() && mon.widths[first+k] != width)
-        env.fail($sformatf("pulse %0d was %0d cycles wide, expected %0d", k, mon.widths[first+k], width));
-    end
+    check_pulses(first, count, w, period, width);
     $display("test: injection train of %0d pulses from cycle %0d checked", count, w + 1);
   endtask
 
