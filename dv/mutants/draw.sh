@@ -3,11 +3,17 @@
 # draw.sh : draw mutant lines and their faults
 # =============================================================================
 #
-# Usage: dv/mutants/draw.sh [-s SEED] [-o TABLE]
+# Usage: dv/mutants/draw.sh [-s SEED] [-o TABLE] [-a COUNT]
+#
+#   -s SEED    key of the draw (first draw: dampier-eoc-mutants-1)
+#   -o TABLE   table to write (default: dv/mutants/mutants.tsv)
+#   -a COUNT   add COUNT rows to an existing table, with a seed of its own
 #
 # The draw depends only on the seed and the RTL, so running it again on the
-# same commit gives the same table. An existing table is never overwritten,
+# same commit gives the same rows. An existing table is never overwritten,
 # because rows leave it only when they no longer build or their line is gone.
+# A later draw adds rows after the live ones, skips lines that a row already
+# holds, and tops up the units and classes that fell short of their share.
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
@@ -16,18 +22,32 @@ seed=dampier-eoc-mutants-1
 table=dv/mutants/mutants.tsv
 per_class=15
 total=$((2 * per_class))
+append=0
+seed_given=0
 
-while getopts "s:o:" option; do
+while getopts "s:o:a:" option; do
   case $option in
-    s) seed=$OPTARG ;;
+    s) seed=$OPTARG; seed_given=1 ;;
     o) table=$OPTARG ;;
-    *) echo "usage: $0 [-s SEED] [-o TABLE]" >&2; exit 2 ;;
+    a) append=$OPTARG ;;
+    *) echo "usage: $0 [-s SEED] [-o TABLE] [-a COUNT]" >&2; exit 2 ;;
   esac
 done
 
-if [[ -e $table ]]; then
-  echo "error: $table exists, later draws only add rows to it" >&2
+if ((append == 0)) && [[ -e $table ]]; then
+  echo "error: $table exists, later draws only add rows to it (-a)" >&2
   exit 1
+fi
+if ((append > 0)); then
+  if [[ ! -f $table ]]; then
+    echo "error: no table $table to add rows to" >&2
+    exit 1
+  fi
+  # a repeated seed would draw the same lines again
+  if ((!seed_given)) || grep -qF "seed $seed:" "$table"; then
+    echo "error: a later draw needs a seed that no earlier draw of $table used" >&2
+    exit 1
+  fi
 fi
 
 units=(edge_extractor deskew word_assembler asm_lost latency_buffer slot_store
@@ -205,8 +225,44 @@ def quota(total, per_class):
         print(u, "control", part[u])
         print(u, "datapath", share[u] - part[u])
 
+def refill(count, table, quota_file):
+    """New rows per unit and class, from the live rows and the share of each."""
+    live = {}
+    for line in open(table, encoding="utf-8"):
+        fields = line.rstrip("\n").split("\t")
+        if re.match(r"M\d+$", fields[0]):
+            key = (fields[3], fields[4])
+            live[key] = live.get(key, 0) + 1
+    rows = [line.split() for line in sys.stdin]
+    units = [r[0] for r in rows]
+    free = {(r[0], "control"): int(r[1]) for r in rows}
+    free.update({(r[0], "datapath"): int(r[2]) for r in rows})
+    target = {}
+    for line in open(quota_file):
+        unit, cls, n = line.split()
+        target[(unit, cls)] = int(n)
+    size = sum(live.values()) + count
+    control = sum(n for (u, c), n in live.items() if c == "control")
+    want = {"control": min(count, max(0, size // 2 - control))}
+    want["datapath"] = count - want["control"]
+    new = {}
+    for cls in ("control", "datapath"):
+        for _ in range(want[cls]):
+            open_units = [u for u in units if free[(u, cls)] > live.get((u, cls), 0) + new.get((u, cls), 0)]
+            if not open_units:
+                sys.exit("error: too few %s lines left" % cls)
+            pick = max(open_units, key=lambda u: target.get((u, cls), 0) - live.get((u, cls), 0)
+                       - new.get((u, cls), 0))
+            new[(pick, cls)] = new.get((pick, cls), 0) + 1
+    for unit in units:
+        for cls in ("control", "datapath"):
+            if new.get((unit, cls)):
+                print(unit, cls, new[(unit, cls)])
+
 if sys.argv[1] == "list":
     list_candidates()
+elif sys.argv[1] == "refill":
+    refill(int(sys.argv[2]), sys.argv[3], sys.argv[4])
 elif sys.argv[1] == "quota":
     quota(int(sys.argv[2]), int(sys.argv[3]))
 else:
@@ -261,7 +317,13 @@ for unit in "${units[@]}"; do
     "$(awk -F'\t' -v u="$unit" '$1 == u && $4 == "control"' "$work/candidates.tsv" | wc -l)" \
     "$(awk -F'\t' -v u="$unit" '$1 == u && $4 == "datapath"' "$work/candidates.tsv" | wc -l)"
 done > "$work/counts"
-operators quota "$total" "$per_class" < "$work/counts" > "$work/quota"
+if ((append > 0)); then
+  live=$(grep -cE '^M[0-9]+'$'\t' "$table" || true)
+  operators quota "$((live + append))" "$(((live + append) / 2))" < "$work/counts" > "$work/share"
+  operators refill "$append" "$table" "$work/share" < "$work/counts" > "$work/quota"
+else
+  operators quota "$total" "$per_class" < "$work/counts" > "$work/quota"
+fi
 
 echo "candidate lines (unit control datapath):"
 sed 's/^/  /' "$work/counts"
@@ -312,11 +374,21 @@ catching_test() {
 # Lines come in shuffled order per unit and class. A line whose text is not
 # unique in its file, or whose fault leaves it unchanged, is skipped and the
 # next one is taken in its place.
-printf '%s\n' "# Deliberate test bugs, each applied only to a copy of the RTL and never to the design" \
-  > "$work/table"
-printf 'id\tfile\tline\tunit\tclass\toperator\told\tnew\ttest\n' >> "$work/table"
-
-id=0
+# lines held by a row, live or left
+: > "$work/used"
+if ((append > 0)); then
+  sed -nE 's/^(# )?M[0-9]+\t([^\t]*)\t[^\t]*\t[^\t]*\t[^\t]*\t[^\t]*\t([^\t]*)\t.*/\2\t\3/p' "$table" > "$work/used"
+  id=$(sed -nE 's/^(# )?M([0-9]+)\t.*/\2/p' "$table" | sort -n | tail -1)
+  id=$((10#$id))
+  first_id=$((id + 1))
+  : > "$work/table"
+else
+  printf '%s\n' "# Deliberate test bugs, each applied only to a copy of the RTL and never to the design" \
+    > "$work/table"
+  printf 'id\tfile\tline\tunit\tclass\toperator\told\tnew\ttest\n' >> "$work/table"
+  id=0
+  first_id=1
+fi
 redraws=0
 while read -r unit class count; do
   [[ $count -gt 0 ]] || continue
@@ -325,6 +397,11 @@ while read -r unit class count; do
   taken=0
   while IFS=$'\t' read -r _ file number _ ops old; do
     [[ $taken -lt $count ]] || break
+    if grep -qxF -- "$file"$'\t'"$old" "$work/used"; then
+      echo "redraw: $file:$number is held by a row"
+      redraws=$((redraws + 1))
+      continue
+    fi
     occurrences=$(grep -oF -- "$old" "$file" | wc -l)
     if [[ $occurrences -ne 1 ]]; then
       echo "redraw: $file:$number occurs $occurrences times in its file"
@@ -349,5 +426,19 @@ while read -r unit class count; do
   fi
 done < "$work/quota"
 
-cp "$work/table" "$table"
-echo "drew $id mutants with seed $seed, $redraws lines redrawn, into $table"
+# A later draw goes after the live rows and ahead of the rows that left.
+label=$(printf '# draw with seed %s: M%02d to M%02d' "$seed" "$first_id" "$id")
+if ((append > 0)); then
+  python3 - "$table" "$work/table" "$label" << 'EOF'
+import sys
+path, rows, label = sys.argv[1:]
+lines = open(path, encoding="utf-8").read().splitlines()
+last = max(i for i, line in enumerate(lines) if line[:1] == "M")
+new = [label] + open(rows, encoding="utf-8").read().splitlines()
+open(path, "w", encoding="utf-8").write("\n".join(lines[:last + 1] + new + lines[last + 1:]) + "\n")
+EOF
+else
+  sed -i "1a $label" "$work/table"
+  cp "$work/table" "$table"
+fi
+echo "drew M$(printf %02d "$first_id") to M$(printf %02d "$id") with seed $seed, $redraws lines redrawn, into $table"
