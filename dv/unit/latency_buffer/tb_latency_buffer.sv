@@ -187,6 +187,8 @@ module tb_latency_buffer;
   int       last_cycle_rate;
   bit       stall;
   bit       records_on;
+  bit       writes_on;
+  bit       walk_on;
   bit       hold_tight;
 
   // write side
@@ -236,6 +238,7 @@ module tb_latency_buffer;
   int       evict_pulses;
   int       max_live_lag;
   int       live_seen;
+  longint   pop_cycles                                                     [           $];
 
   function automatic int wm_int();
     return (wm == 16'hFFFF) ? -1 : int'(wm);
@@ -323,6 +326,12 @@ module tb_latency_buffer;
     bit     do_rec;
     bit     first;
     entry_t e;
+
+    if (!writes_on) begin
+      close_valid = 1'b0;
+      rec_valid   = 1'b0;
+      return;
+    end
 
     xing_cycle++;
     do_close = (xing_cycle >= xing_len);
@@ -413,7 +422,7 @@ module tb_latency_buffer;
       if (walk_seq < int'(live) && draw(500)) walk_seq = int'(live);
       while (walk_seq <= wm_int() && model.mode[walk_seq] != MODE_STREAM) walk_seq++;
 
-      if (!active && walk_seq <= wm_int()) begin
+      if (!active && walk_on && walk_seq <= wm_int()) begin
         // triggers of crossings before the request are discarded
         while (queue.size() != 0 && queue[0].seq < walk_seq) begin
           void'(queue.pop_front());
@@ -464,6 +473,7 @@ module tb_latency_buffer;
 
     if (desc_valid && draw(desc_rate)) begin
       desc_pop = 1'b1;
+      pop_cycles.push_back(cycle);
       if (req_seq.size() == 0) begin
         fail("descriptor without request");
       end else begin
@@ -627,6 +637,59 @@ module tb_latency_buffer;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Lookup rate
+  // ---------------------------------------------------------------------------
+  // Empty crossings are closed while the walk waits, then the writer stops so
+  // that no index write takes the slot store port, and the walk requests them
+  // back to back. Each lookup must chain on the one before and save its
+  // prefetch read, which gives one descriptor a cycle. The index lookups of
+  // the next request then overlap the copy of the current one, so a sector
+  // drains a backlog of short crossings faster than they close.
+  localparam int BURST_CROSSINGS = 24;
+  localparam int LOOKUP_CYCLES = 1;
+
+  task automatic check_lookup_rate();
+    int     keep_desc;
+    int     keep_pop;
+    int     first;
+    int     descriptors;
+    longint span;
+
+    keep_desc = desc_rate;
+    keep_pop  = pop_rate;
+    while (walk_seq <= wm_int() || rq_valid || rq_fire || req_seq.size() != 0 ||
+           out_seq.size() != 0 || desc_valid || rd_valid)
+      step();
+
+    // closed crossings without records, then no writes
+    walk_on    = 1'b0;
+    records_on = 1'b0;
+    run_crossings(BURST_CROSSINGS);
+    writes_on = 1'b0;
+    repeat (8) step();
+
+    // back-to-back requests
+    set_traffic(rec_rate, 1000, 1000);
+    first   = pop_cycles.size();
+    walk_on = 1'b1;
+    while (walk_seq <= wm_int() || rq_valid || rq_fire || req_seq.size() != 0) step();
+    drain_reads();
+
+    descriptors = pop_cycles.size() - first;
+    span        = (descriptors > 1) ? pop_cycles[$] - pop_cycles[first] : 0;
+    $display("lookup rate: %0d descriptors in %0d cycles", descriptors, span + 1);
+    if (descriptors < BURST_CROSSINGS)
+      fail($sformatf("lookup rate: %0d descriptors for %0d requests", descriptors, BURST_CROSSINGS));
+    else if (span > longint'(LOOKUP_CYCLES * (descriptors - 1)))
+      fail($sformatf("lookup rate: %0d descriptors took %0d cycles, expected %0d a descriptor",
+                     descriptors, span + 1, LOOKUP_CYCLES));
+
+    writes_on  = 1'b1;
+    records_on = 1'b1;
+    set_traffic(rec_rate, keep_desc, keep_pop);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   localparam int RATED = 167;  // 80 M records/s at 480 MHz
@@ -649,6 +712,8 @@ module tb_latency_buffer;
     live_seen       = 0;
     stall           = 1'b0;
     records_on      = 1'b1;
+    writes_on       = 1'b1;
+    walk_on         = 1'b1;
     hold_tight      = 1'b0;
     rq_fire         = 1'b0;
     rq_from_trigger = 1'b0;
@@ -707,6 +772,9 @@ module tb_latency_buffer;
     // -------------------------------------------------------------------------
     $display("phase: stream at rated traffic");
     run_crossings(200);
+
+    $display("phase: back-to-back stream requests, lookup rate");
+    check_lookup_rate();
 
     $display("phase: stream overload");
     set_traffic(OVERLOAD, 900, 500);
