@@ -41,4 +41,9 @@ run_tests = python3 tools/run_tests.py $(TEST_LIST) --out $(1) --jobs $(JOBS) $(
 	--simulators '$(patsubst record,$(SIM_RECORD),$(SIMULATORS))' $(if $(TIMEOUT),--timeout $(TIMEOUT)) \
 	--results $(1)/results.tsv
 
+# Coverage is counted in Verilator only. $(call cover_tests,out_dir,options,only)
+cover_tests = python3 tools/run_tests.py $(TEST_LIST) --out $(1) --jobs $(JOBS) $(if $(3),--only '$(3)') \
+	--simulators verilator --verilator-options '$(2)' --coverage $(1)/data \
+	$(if $(TIMEOUT),--timeout $(TIMEOUT)) --results $(1)/results.tsv
+
 TOOLS_REQUIRED := $(SYNTH) poppy
