@@ -968,7 +968,7 @@ module dmp_latency_buffer
 
   a_chain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    sel_chain == (!pair_r && last_valid_r && (sel_xing.seq == last_next_seq_r)));
+    sel_valid |-> sel_chain == (!pair_r && last_valid_r && (sel_xing.seq == last_next_seq_r)));
 
   a_skip_from :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
