@@ -28,7 +28,7 @@ include tools/tools.mk
 VERILATOR_LINT = verilator --lint-only -Wall dv/lint/waivers.vlt
 SLANG_LINT     = slang --quiet -Wextra -Werror -f dv/lint/slang.f
 
-.PHONY: all lint test elab synth mutants filelists clean print-tools
+.PHONY: all lint test elab synth mutants coverage formal filelists clean print-tools
 
 all: lint test elab
 
@@ -73,6 +73,27 @@ test: filelists
 	$(call run_tests,$(BUILD_DIR)/test)
 
 # -----------------------------------------------------------------------------
+# Coverage
+# -----------------------------------------------------------------------------
+# Verilator runs the test list with line, branch and user coverage. The
+# summary fails under COVER_GOAL percent of RTL lines or branches, or on a
+# cover point of the plan that no run hits. Failed tests fail it too. The
+# target tests only measure figures and are left out to keep the run short.
+COVER_DIR     := $(BUILD_DIR)/coverage
+COVER_GOAL    ?= 90
+COVER_ONLY    ?= ^(?!.*target)
+COVER_OPTIONS := --coverage-line --coverage-user dv/coverage/coverage.vlt
+
+coverage: filelists
+	@rm -rf $(COVER_DIR)/data $(COVER_DIR)/logs $(COVER_DIR)/report
+	@status=0; \
+	$(call cover_tests,$(COVER_DIR),$(COVER_OPTIONS),$(or $(ONLY),$(COVER_ONLY))) || status=1; \
+	python3 dv/coverage/summary.py --data $(COVER_DIR)/data --logs $(COVER_DIR)/logs \
+	  --out $(COVER_DIR)/report --exclusions dv/coverage/exclusions.tsv \
+	  --plan doc/verification.rst --goal $(COVER_GOAL) || status=1; \
+	exit $$status
+
+# -----------------------------------------------------------------------------
 # Mutants
 # -----------------------------------------------------------------------------
 # MUTANTS names rows to run, by default those of the units in CI.
@@ -80,6 +101,24 @@ MUTANTS ?=
 
 mutants: filelists
 	dv/mutants/run.sh -o $(BUILD_DIR)/mutants -j $(JOBS) $(MUTANTS)
+
+# -----------------------------------------------------------------------------
+# Formal
+# -----------------------------------------------------------------------------
+# Every task of every job file must pass. A failed, undecided or timed-out task
+# fails the target.
+FORMAL_DIR  := $(BUILD_DIR)/formal
+FORMAL_JOBS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+
+formal:
+	@test -n "$(FORMAL_JOBS)" || { echo "no proof job files in dv/formal"; exit 1; }
+	@mkdir -p $(FORMAL_DIR)
+	@status=0; for job in $(FORMAL_JOBS); do \
+	  echo "formal $$job"; \
+	  TMPDIR=/tmp sby -f -j 2 --prefix $(FORMAL_DIR)/$$job dv/formal/$$job.sby \
+	    > $(FORMAL_DIR)/$$job.log 2>&1 || status=1; \
+	  grep "DONE" $(FORMAL_DIR)/$$job.log || { tail -20 $(FORMAL_DIR)/$$job.log; status=1; }; \
+	done; exit $$status
 
 # -----------------------------------------------------------------------------
 # Structural check
