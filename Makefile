@@ -28,9 +28,23 @@ include tools/tools.mk
 VERILATOR_LINT = verilator --lint-only -Wall dv/lint/waivers.vlt
 SLANG_LINT     = slang --quiet -Wextra -Werror -f dv/lint/slang.f
 
-.PHONY: all lint test elab synth mutants coverage formal filelists clean print-tools
+.PHONY: all ci lint test elab synth mutants coverage formal filelists clean print-tools
 
 all: lint test elab
+
+# -----------------------------------------------------------------------------
+# Continuous integration
+# -----------------------------------------------------------------------------
+# The regression runs in the simulator of record, and the coverage run then
+# builds and runs the same tests in Verilator, so each test still runs in
+# both simulators.
+ci:
+	$(MAKE) lint
+	$(MAKE) elab
+	$(MAKE) test SIMULATORS=record
+	$(MAKE) coverage
+	$(MAKE) mutants
+	$(MAKE) formal
 
 # -----------------------------------------------------------------------------
 # File lists

@@ -36,7 +36,7 @@ The findings of the first review and their covering tests are listed below.
      - high
      - One calibration call could not set every line: no word drove all 23 data lines, and two words per pulse paired a line with the wrong reference.
      - Parity A is odd over the address and parity B even over pattern and flag, so the calibration word drives all 24 lines. A reference edge is booked only with no other reference within 64 bins, and skips are counted.
-     - calibration tests (see the known-issues list while they are open)
+     - top_cal_skew_large and _small (skews up to +/-23 bins on every line), top_cal_two_words_large and _small (skips, no mispaired bins)
    * - R3
      - high
      - Ready low for 20 us at rated traffic: the index span ran out before the ring, and records were freed uncounted or read through a reused slot.
@@ -46,12 +46,12 @@ The findings of the first review and their covering tests are listed below.
      - high
      - (a) Two words 12 bins apart with fused references gave one clean record. (b) A reference line stuck for 10 us lost about 800 words uncounted.
      - (a) A data edge within the merge distance but outside the window marks the word merged. (b) Data edges with no reference are counted as lost words, one per group.
-     - word_assembler_s1 (fused references 5 to 30 bins, orphan groups); top-level stuck-line tests (known-issues list while open)
+     - word_assembler_s1 (fused references 5 to 30 bins, orphan groups), top_merge_pairs_large and _small, top_stuck_lines_large and _small (reference line and data line stuck for 10 us)
    * - R5
      - high
      - A MODE write acting at the raw crossing start split crossings still in the capture pipeline.
      - A boundary crossing c0 is fixed at the write and every unit switches in crossing order at c0.
-     - top_mode_large, top_mode_small (off and stream); triggered directions in the known-issues list while open
+     - top_mode_large, top_mode_small (off and stream), top_trig_mode_large, top_trig_mode_small (every direction under traffic)
    * - R6
      - high
      - Small build: a reset between the two beats of a word left the serializer misaligned, and an APB access spanning the end of reset could hang.
@@ -61,27 +61,27 @@ The findings of the first review and their covering tests are listed below.
      - high
      - Latency 1, window 1: a crossing was freed on raw time before its close wrote the index, and a trigger in a crossing's last cycle timed out.
      - Freeing is keyed to each sector's closed watermark, never to raw time.
-     - buffer assertion that nothing is freed before it is closed; triggered tests in the known-issues list while open
+     - top_trig_latency_large and _small (latency 1 to 4, window 1 to 4, triggers in a crossing's last cycle), buffer assertion that nothing is freed before it is closed
    * - R8
      - high
      - The timing target compared against the sampled arrival and was met by definition.
      - Records are checked exactly against the jittered edges, and the target uses a jitter-free truth on the continuous timeline.
-     - timing target test (known-issues list while open)
+     - target_stream_large (10^6 words, fine time within one bin and BCID error rate reported)
    * - R9
      - high
      - An analog scan with 150 groups per sector per pulse filled the rings from pulse 54.
      - At period 480 a scan injects at most 64 groups per sector per pulse. More overflows by design and is counted.
-     - analog-scan tests (known-issues list while open)
+     - top_analog_scan_large and _small (8,192 pixels, 64 groups per sector per pulse), top_scan_overflow_large and _small (above the limit, overflow counted)
    * - R10
      - medium
      - Small build, latency 128, window 4: a 160-entry index timed out triggers 11 to 16 of a full queue.
      - The small build's index holds 192 crossings.
-     - small-build trigger burst test (known-issues list while open)
+     - top_trig_burst_small (latency 128, window 4, 16 triggers, ready low on 10% of cycles)
    * - R11
      - medium
      - The overflow flag went to the next header sent, which belonged to another event.
      - A per-crossing overflow bit is kept in the index and reported in that crossing's header.
-     - top_stall_small (ring full, stream); triggered case in the known-issues list while open
+     - top_ring_full_large and _small (stream), top_trig_overflow_large and _small (latency 512 and 128)
 
 3. Findings of Later Reviews
 ============================
@@ -102,27 +102,27 @@ designing the units, are listed below. Each held for the plan as it stood.
      - high
      - Words A (group 0x007) and B (group 0x019), same pattern, 8 bins apart with fused references and fused shared lines, read as one clean group 0x01F.
      - A word is also merged when a collected edge lies further than SPREAD (ASM_CFG, default 4) from its reference.
-     - word_assembler_s1 (fused_007_019_spread3)
+     - word_assembler_s1 (fused_007_019_spread3), top_merge_pairs_large and _small
    * - S2
      - high
      - A trigger queued through a 1 ms output stall matched crossings recorded 1.6 ms later after the 16-bit sequence wrapped.
      - Each queue entry keeps a sticky timed-out bit, set when its first crossing is evicted.
-     - triggered stall test (known-issues list while open)
+     - top_trig_stall_timeout_large (the small build's run is in the known-issues list for its ring overflow count)
    * - S3
      - high
      - Eviction during a trigger's readout let the ring overwrite records still to be copied.
      - A copy in progress holds the free pointer, so its records cannot be overwritten. A window crossing found evicted ends the trigger with one timeout header.
-     - triggered eviction test (known-issues list while open)
+     - top_trig_evict_readout_large and _small
    * - S4
      - high
      - A MODE change with a stream backlog had contradicting drop rules, and old crossings could be freed uncounted under the new rule.
      - Crossings before c0 keep their old freeing rule until sent or evicted with a count. The drop-at-switch rule is gone. The buffer counts evictions of streamed crossings after the change has committed.
-     - top_mode_large, top_mode_small
+     - top_mode_large, top_mode_small, top_trig_mode_large, top_trig_mode_small
    * - S5
      - medium
      - A crossing whose records were all dropped on a full ring sent no header, so its overflow bit was never reported.
      - A header is sent for every crossing with its overflow bit set, even without records.
-     - ring-full stream test (known-issues list while open)
+     - top_ring_full_large and _small (every crossing that lost records sends a header with OVERFLOW)
    * - S6
      - medium
      - A line with two edges inside one window (bins 14 and 19) read as one clean bit.
