@@ -79,6 +79,8 @@ lint: filelists
 	  echo "lint $(build): slang"; \
 	  $(SLANG_LINT) -f $(RTL_LIST_$(build)) -f $(MODEL_LIST) --top $(TOP) \
 	    -G BUILD=dmp_pkg::$(BUILD_ENUM_$(build));)
+	@echo "lint: register header"
+	@cc -std=c11 -Wall -Werror -fsyntax-only -Isw sw/regs_check.c
 
 # -----------------------------------------------------------------------------
 # Regression
