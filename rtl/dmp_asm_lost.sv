@@ -17,7 +17,6 @@ module dmp_asm_lost
     output logic [INC_W-1:0] o_lost_inc
 );
 
-  localparam int DIST_W = 7;
   localparam int ROUNDS = $clog2(BINS_PER_CYCLE);
   localparam int HOPS_W = BIN_W;
 
@@ -31,15 +30,6 @@ module dmp_asm_lost
   } first_t;
 
   typedef first_t [BINS_PER_CYCLE-1:0] first_table_t;
-
-  // |T_other - T_center| for an event `offset` cycles from the center cycle
-  function automatic logic [DIST_W-1:0] bin_distance(int offset, logic [BIN_W-1:0] center_bin,
-                                                     logic [BIN_W-1:0] other_bin);
-    logic signed [DIST_W:0] diff;
-    diff = $signed((DIST_W + 1)'(offset * BINS_PER_CYCLE)) + $signed({4'b0, other_bin}) -
-        $signed({4'b0, center_bin});
-    return diff[DIST_W] ? DIST_W'(-diff) : DIST_W'(diff);
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Orphan map

@@ -157,6 +157,18 @@ package dmp_pkg;
     xing_t            xing;
   } marker_t;
 
+  // distance of two events in bins, covering four cycles either side
+  localparam int DIST_W = 7;
+
+  // |T_other - T_center| for an event `offset` cycles from the center cycle
+  function automatic logic [DIST_W-1:0] bin_distance(int offset, logic [BIN_W-1:0] center_bin,
+                                                     logic [BIN_W-1:0] other_bin);
+    logic signed [DIST_W:0] diff;
+    diff = $signed((DIST_W + 1)'(offset * BINS_PER_CYCLE)) + $signed({4'b0, other_bin}) -
+        $signed({4'b0, center_bin});
+    return diff[DIST_W] ? DIST_W'(-diff) : DIST_W'(diff);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Buffer entry, 38 bits
   // ---------------------------------------------------------------------------

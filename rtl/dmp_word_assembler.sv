@@ -39,7 +39,6 @@ module dmp_word_assembler
   localparam int MAP_FRAMES = CENTER + REACH + 2;
   localparam int STAMP_FRAMES = CENTER + 3;
   localparam int FLAG_FRAMES = CENTER + 1;
-  localparam int DIST_W = 7;
 
   // input port to output port, every item alike
   localparam int HOLD_CYCLES = CENTER + 4;
@@ -62,15 +61,6 @@ module dmp_word_assembler
     logic                      merged;
     logic                      stuck;
   } word_t;
-
-  // |T_other - T_center| for an event `offset` cycles from the center cycle
-  function automatic logic [DIST_W-1:0] bin_distance(int offset, logic [BIN_W-1:0] center_bin,
-                                                     logic [BIN_W-1:0] other_bin);
-    logic signed [DIST_W:0] diff;
-    diff = $signed((DIST_W + 1)'(offset * BINS_PER_CYCLE)) + $signed({4'b0, other_bin}) -
-        $signed({4'b0, center_bin});
-    return diff[DIST_W] ? DIST_W'(-diff) : DIST_W'(diff);
-  endfunction
 
   function automatic bin_map_t bin_onehot(logic valid, logic [BIN_W-1:0] bin);
     bin_map_t result;
