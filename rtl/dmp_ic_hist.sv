@@ -388,6 +388,10 @@ module dmp_ic_hist
 
   a_words_fit :
   assert property (@(posedge i_clk) WORDS <= DEPTH);
+
+  a_walk_line_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    walk_valid_r |-> (walk_line_r < LINE_IDX_W'(NUM_DATA_LINES)));
 `endif
 
 endmodule

@@ -800,6 +800,15 @@ module dmp_latency_buffer
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // slots index the stream bits, so they must be legal encodings
+  a_live_slot_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    slot_valid(BUILD, live_r.slot));
+
+  a_write_slot_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    slot_valid(BUILD, wr_xing_r.slot));
+
   // registered live checks against their direct forms
   seq_t free_limit_r;
   logic hold_valid_r;

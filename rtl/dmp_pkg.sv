@@ -85,6 +85,11 @@ package dmp_pkg;
     return slot == slot_t'({7'd127, 3'd4});
   endfunction
 
+  function automatic logic slot_valid(build_e build, slot_t slot);
+    if (build == BUILD_SMALL) return slot < slot_t'(192);
+    return slot[SLOT_SUB_W-1:0] < SLOT_SUB_W'(SLOTS_PER_WORD);
+  endfunction
+
   function automatic slot_t slot_next(build_e build, slot_t slot);
     if (slot_is_last(build, slot)) return '0;
     if (build == BUILD_SMALL) return slot + slot_t'(1);

@@ -210,18 +210,10 @@ module dmp_slot_store
   )));
 
   a_write_slot_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid |-> (slot_is_last(
-      BUILD, i_wr_slot
-  ) || (slot_next(
-      BUILD, i_wr_slot
-  ) != '0)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid |-> slot_valid(BUILD, i_wr_slot));
 
   a_read_slot_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> (slot_is_last(
-      BUILD, i_rd_slot
-  ) || (slot_next(
-      BUILD, i_rd_slot
-  ) != '0)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> slot_valid(BUILD, i_rd_slot));
 
   a_read_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
