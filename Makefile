@@ -93,7 +93,7 @@ test: filelists
 # -----------------------------------------------------------------------------
 # Verilator runs the test list with line, branch and user coverage. The
 # summary fails under COVER_GOAL percent of RTL lines or branches, or on a
-# cover point of the plan that no run hits. Failed tests fail it too. The
+# cover point of the test plan that no run hits. Failed tests fail it too. The
 # target tests only measure figures and are left out to keep the run short.
 COVER_DIR     := $(BUILD_DIR)/coverage
 COVER_GOAL    ?= 90

@@ -86,8 +86,9 @@ The findings of the first review and their covering tests are listed below.
 3. Findings of Later Reviews
 ============================
 
-Cases found later, by reading the plan and the requirements again and while
-designing the units, are listed below. Each held for the plan as it stood.
+Cases found later, by reading the architecture and the requirements again and
+while designing the units, are listed below. Each held for the architecture
+as it stood.
 
 .. list-table:: Later findings
    :header-rows: 1

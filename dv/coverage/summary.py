@@ -3,7 +3,7 @@
 # summary.py : merges coverage data and checks the coverage goals
 # =============================================================================
 """Merges the Verilator coverage data of a regression, applies the exclusions
-and reports line and branch coverage of the RTL and the plan's cover points."""
+and reports line and branch coverage of the RTL and the test plan's cover points."""
 
 import argparse
 import collections
@@ -207,7 +207,7 @@ def main():
         handle.write("\n".join(missed) + "\n")
     print(f"\n{len(missed)} points missed, listed in {os.path.join(args.out, 'missed.txt')}")
 
-    # Cover points of the plan
+    # Cover points of the test plan
     names = plan_cover_points(args.plan)
     counts, runs = read_cover_lines(args.logs)
     print(f"\nCover points of the test plan, summed over {runs} runs")
