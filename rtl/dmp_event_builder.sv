@@ -172,7 +172,7 @@ module dmp_event_builder
   assign stream_issue   = walk_closed && walk_stream && !trig_busy_r && port_ready;
   assign issue          = stream_issue || trig_issue;
   assign walk_step      = stream_issue || (walk_closed && !walk_stream);
-  assign walk_nxt       = walk_step ? xing_next(BUILD, walk_r) : walk_r;
+  assign walk_nxt       = walk_step ? xing_next(BUILD, build_index_depth(BUILD), walk_r) : walk_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -214,7 +214,7 @@ module dmp_event_builder
       trig_r      <= i_job;
       trig_xing_r <= i_job.first;
     end else if (trig_step) begin
-      trig_xing_r <= xing_next(BUILD, trig_xing_r);
+      trig_xing_r <= xing_next(BUILD, build_index_depth(BUILD), trig_xing_r);
     end
   end
 
@@ -654,7 +654,7 @@ module dmp_event_builder
   // crossing order
   a_walk_steps_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_step |=> (walk_r == xing_next(
-      BUILD, $past(walk_r)
+      BUILD, build_index_depth(BUILD), $past(walk_r)
   )));
 
   a_walk_holds :
@@ -723,7 +723,7 @@ module dmp_event_builder
   a_window_steps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (trig_step && !trig_end) |=> (trig_xing_r == xing_next(
-      BUILD, $past(trig_xing_r)
+      BUILD, build_index_depth(BUILD), $past(trig_xing_r)
   )));
 
   a_trigger_ends :

@@ -374,7 +374,7 @@ module dmp_latency_buffer
   );
 
   assign rq_in.req      = i_rq;
-  assign rq_in.after    = xing_next(BUILD, i_rq.xing);
+  assign rq_in.after    = xing_next(BUILD, INDEX_DEPTH, i_rq.xing);
   assign rq_in.evict_at = i_rq.xing.seq + seq_t'(EVICT_DIST + 1);
   assign rq_head        = rq_out.req;
   assign o_rq_ready     = i_rst_n && !rq_full;
@@ -444,7 +444,7 @@ module dmp_latency_buffer
 
   // a request that skips live crossings is the pair or the FIFO head
   assign next_live[NEXT_STAY]     = live_r;
-  assign next_live[NEXT_STEP]     = xing_next(BUILD, live_r);
+  assign next_live[NEXT_STEP]     = xing_next(BUILD, INDEX_DEPTH, live_r);
   assign next_live[NEXT_SKIP]     = pair_r ? pair_after_r : rq_out.after;
   assign next_evict_at[NEXT_STAY] = evict_at_r;
   assign next_evict_at[NEXT_STEP] = evict_at_r + seq_t'(1);
@@ -568,7 +568,7 @@ module dmp_latency_buffer
   end
 
   assign store_rd_valid = sel_valid && sel_read;
-  assign store_rd_slot  = sel_prefetch ? sel_xing.slot : slot_next(BUILD, sel_xing.slot);
+  assign store_rd_slot  = sel_prefetch ? sel_xing.slot : slot_next(BUILD, INDEX_DEPTH, sel_xing.slot);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -803,11 +803,11 @@ module dmp_latency_buffer
   // slots index the stream bits, so they must be legal encodings
   a_live_slot_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    slot_valid(BUILD, live_r.slot));
+    slot_valid(BUILD, INDEX_DEPTH, live_r.slot));
 
   a_write_slot_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    slot_valid(BUILD, wr_xing_r.slot));
+    slot_valid(BUILD, INDEX_DEPTH, wr_xing_r.slot));
 
   // registered live checks against their direct forms
   seq_t free_limit_r;
@@ -873,7 +873,7 @@ module dmp_latency_buffer
   a_close_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     close_valid_r |-> (close_xing_r == xing_next(
-      BUILD, wr_xing_r
+      BUILD, INDEX_DEPTH, wr_xing_r
   )));
 
   a_occupancy :
@@ -983,7 +983,7 @@ module dmp_latency_buffer
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (live_choice == choice_t'(NEXT_SKIP)) |->
     ((next_live[NEXT_SKIP] == xing_next(
-      BUILD, sel_xing
+      BUILD, INDEX_DEPTH, sel_xing
   )) && (next_evict_at[NEXT_SKIP] == sel_xing.seq + seq_t'(EVICT_DIST + 1))));
 
   a_live_closed :

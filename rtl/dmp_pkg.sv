@@ -80,28 +80,32 @@ package dmp_pkg;
     return '0;
   endfunction
 
-  function automatic logic slot_is_last(build_e build, slot_t slot);
-    if (build == BUILD_SMALL) return slot == slot_t'(191);
-    return slot == slot_t'({7'd127, 3'd4});
+  // The index depth is a parameter of the units that hold crossings, so a
+  // proof harness can pick a few slots. The large build's packed encoding
+  // needs a depth that is a multiple of five.
+  function automatic logic slot_is_last(build_e build, int depth, slot_t slot);
+    if (build == BUILD_SMALL) return slot == slot_t'(depth - 1);
+    return slot == slot_t'({7'(depth / SLOTS_PER_WORD - 1), 3'd4});
   endfunction
 
-  function automatic logic slot_valid(build_e build, slot_t slot);
-    if (build == BUILD_SMALL) return slot < slot_t'(192);
-    return slot[SLOT_SUB_W-1:0] < SLOT_SUB_W'(SLOTS_PER_WORD);
+  function automatic logic slot_valid(build_e build, int depth, slot_t slot);
+    if (build == BUILD_SMALL) return slot < slot_t'(depth);
+    return (slot[SLOT_SUB_W-1:0] < SLOT_SUB_W'(SLOTS_PER_WORD)) &&
+        (int'(slot[SLOT_W-1:SLOT_SUB_W]) < depth / SLOTS_PER_WORD);
   endfunction
 
-  function automatic slot_t slot_next(build_e build, slot_t slot);
-    if (slot_is_last(build, slot)) return '0;
+  function automatic slot_t slot_next(build_e build, int depth, slot_t slot);
+    if (slot_is_last(build, depth, slot)) return '0;
     if (build == BUILD_SMALL) return slot + slot_t'(1);
     if (slot[SLOT_SUB_W-1:0] == 3'd4) return {slot[SLOT_W-1:SLOT_SUB_W] + 7'd1, 3'd0};
     return slot + slot_t'(1);
   endfunction
 
-  function automatic xing_t xing_next(build_e build, xing_t xing);
+  function automatic xing_t xing_next(build_e build, int depth, xing_t xing);
     xing_t result;
     result.seq  = xing.seq + seq_t'(1);
-    result.slot = slot_next(build, xing.slot);
-    result.wrap = xing.wrap ^ slot_is_last(build, xing.slot);
+    result.slot = slot_next(build, depth, xing.slot);
+    result.wrap = xing.wrap ^ slot_is_last(build, depth, xing.slot);
     return result;
   endfunction
 

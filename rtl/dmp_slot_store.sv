@@ -206,14 +206,14 @@ module dmp_slot_store
   a_write_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_wr_valid && written_r) |-> (i_wr_slot == slot_next(
-      BUILD, last_slot_r
+      BUILD, build_index_depth(BUILD), last_slot_r
   )));
 
   a_write_slot_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid |-> slot_valid(BUILD, i_wr_slot));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid |-> slot_valid(BUILD, build_index_depth(BUILD), i_wr_slot));
 
   a_read_slot_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> slot_valid(BUILD, i_rd_slot));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> slot_valid(BUILD, build_index_depth(BUILD), i_rd_slot));
 
   a_read_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -43,7 +43,7 @@ module dmp_timebase
     now_nxt = now_r;
     if (xing_end) begin
       now_nxt.cycle = '0;
-      now_nxt.xing  = xing_next(BUILD, now_r.xing);
+      now_nxt.xing  = xing_next(BUILD, build_index_depth(BUILD), now_r.xing);
       now_nxt.bcid  = bc_rst ? '0 : now_r.bcid + bcid_t'(1);
     end else begin
       now_nxt.cycle = now_r.cycle + CYCLE_W'(1);

@@ -80,7 +80,7 @@ module dmp_fv_latency_buffer
   logic rq_wait_r;
   read_req_t rq_r;
 
-  assign close_xing = xing_next(BUILD, close_xing_r);
+  assign close_xing = xing_next(BUILD, INDEX_DEPTH, close_xing_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

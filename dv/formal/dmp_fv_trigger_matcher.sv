@@ -65,7 +65,7 @@ module dmp_fv_trigger_matcher
       wm_r   <= '1;
       live_r <= '0;
     end else begin
-      if (i_step) now_r <= xing_next(BUILD, now_r);
+      if (i_step) now_r <= xing_next(BUILD, INDEX_DEPTH, now_r);
       wm_r   <= i_wm;
       live_r <= i_live;
     end

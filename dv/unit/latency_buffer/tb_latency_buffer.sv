@@ -315,7 +315,7 @@ module tb_latency_buffer;
   // ---------------------------------------------------------------------------
   task automatic open_next();
     cur_seq++;
-    cur_xing = xing_next(BUILD, cur_xing);
+    cur_xing = xing_next(BUILD, INDEX_DEPTH, cur_xing);
     model.open(cur_seq, cur_xing, mode_of(mode, seq_t'(cur_seq)));
     xing_cycle = 0;
     xing_len   = draw(short_rate) ? 1 + ($urandom % 11) : CYCLES_PER_XING;
@@ -343,7 +343,7 @@ module tb_latency_buffer;
 
     close_valid = do_close;
     close_first = first;
-    close_xing  = xing_next(BUILD, cur_xing);
+    close_xing  = xing_next(BUILD, INDEX_DEPTH, cur_xing);
     rec_valid   = do_rec;
 
     if (do_close && (first || !do_rec)) open_next();

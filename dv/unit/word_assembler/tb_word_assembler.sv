@@ -744,7 +744,7 @@ module tb_word_assembler;
 
     // index 2 is crossing 0, the one open after reset
     xing_table[0] = '{seq: 16'hFFFE, slot: slot_t'({7'd127, 3'd3}), wrap: 1'b1};
-    for (int x = 1; x < MAX_XINGS; x++) xing_table[x] = xing_next(BUILD_LARGE, xing_table[x-1]);
+    for (int x = 1; x < MAX_XINGS; x++) xing_table[x] = xing_next(BUILD_LARGE, build_index_depth(BUILD_LARGE), xing_table[x-1]);
 
     rst_n = 1'b0;
     cfg   = make_cfg(6, 6, 32);
