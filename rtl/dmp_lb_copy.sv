@@ -6,7 +6,7 @@ module dmp_lb_copy
   import dmp_pkg::*;
 #(
     parameter  build_e BUILD       = BUILD_LARGE,
-    localparam int     RING_DEPTH  = build_ring_depth(BUILD),
+    parameter  int     RING_DEPTH  = build_ring_depth(BUILD),
     localparam int     RING_ADDR_W = $clog2(RING_DEPTH),
     localparam int     PTR_W       = RING_ADDR_W + 1,
     localparam int     JOB_DEPTH   = 4,
