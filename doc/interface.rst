@@ -240,9 +240,20 @@ In stream mode a record is freed when it is copied towards the output. In
 triggered mode crossing *c* is freed once its sector has closed crossing
 *c + LATENCY + WINDOW - 1* and no queued or active trigger needs *c*, with
 the TRG_CFG values in force. Frees are carried out one crossing at a time
-in cycles that the buffer's lookups leave, so the space of a crossing can be
-returned a few cycles after its rule is met. In off mode records are not
-stored.
+in cycles that the buffer's lookups leave, in crossing order. In off mode
+records are not stored.
+
+The space of a triggered crossing is returned after its rule is met with a
+free lag of at most 7 records. The rule is met in the cycle in which the
+buffer receives the close of crossing *c + LATENCY + WINDOW - 1*, or the hold
+that releases *c*. The ring pointer that frees *c* moves at most 8 cycles
+later, after the input and watermark registers, the free check, an index
+prefetch, the two-cycle index read, the claim and the pointer register. The
+sector writes at most one record per cycle, so at most 7 records of later
+crossings are checked against a ring that still holds *c*. The figure holds
+while no read request waits or is in flight in the buffer, every older
+crossing has been freed and no pending copy still reads *c*. Requests go
+ahead of frees, and a stalled request stops them.
 
 A crossing is evicted, whatever the mode, once the sector has closed crossing
 *c + INDEX_DEPTH - 8*. In stream mode its records not yet sent are dropped,
