@@ -1,0 +1,50 @@
+# =============================================================================
+# eqcheck.mk : commands of the equivalence check
+# =============================================================================
+
+EQCHECK        := eqcheck
+EQ_BUDGET      ?= 1800
+EQ_THREADS     ?= 2
+
+# -----------------------------------------------------------------------------
+# Proof runs
+# -----------------------------------------------------------------------------
+# Each spec is name:top:build_enum:file_list:netlist:stages. The reference is
+# written from the RTL with the same libraries as synthesis, so the macros
+# stay cells and are compared at their pins. $(call eqcheck_run,out_dir,specs)
+eqcheck_run = python3 tools/eqcheck_run.py --out $(1) --summary $(1)/summary.txt \
+	--gatesyn $(SYNTH) --eqcheck $(EQCHECK) --budget $(EQ_BUDGET) --threads $(EQ_THREADS) \
+	$(addprefix --lib ,$(SYNTH_LIBS) $(SYNTH_MACROS)) $(foreach spec,$(2),--run '$(spec)')
+
+# -----------------------------------------------------------------------------
+# Synthesized units
+# -----------------------------------------------------------------------------
+# The units of the layout table, and the whole top as run eoc, synthesized as
+# for layout and proved without it. EQ_SYNTH_RUNS picks a subset.
+EQ_SYNTH_DIR   := $(BUILD_DIR)/eqcheck_synth
+EQ_SYNTH_TABLE := $(PNR_TABLE) eoc:$(TOP):large eoc_small:$(TOP):small
+EQ_SYNTH_RUNS  ?= $(foreach entry,$(EQ_SYNTH_TABLE),$(word 1,$(subst :, ,$(entry))))
+
+eq_synth_field = $(word $(2),$(subst :, ,$(filter $(1):%,$(EQ_SYNTH_TABLE))))
+eq_synth_build = $(call eq_synth_field,$(1),3)
+eq_synth_enum  = $(if $(filter any,$(call eq_synth_build,$(1))),-,$(BUILD_ENUM_$(call eq_synth_build,$(1))))
+eq_synth_list  = $(RTL_LIST_$(if $(filter any,$(call eq_synth_build,$(1))),large,$(call eq_synth_build,$(1))))
+eq_synth_spec  = $(1):$(call eq_synth_field,$(1),2):$(call eq_synth_enum,$(1)):$(call eq_synth_list,$(1)):$(EQ_SYNTH_DIR)/$(1)/synth/$(call eq_synth_field,$(1),2).v:$(EQ_SYNTH_DIR)/$(1)/synth/stages
+
+.PHONY: eqcheck-synth
+
+eqcheck-synth: filelists
+	@set -e; for run in $(EQ_SYNTH_RUNS); do \
+	  $(MAKE) --no-print-directory EQ_SYNTH_ONE=$$run eqcheck-synth-one; \
+	done
+	@$(call eqcheck_run,$(EQ_SYNTH_DIR)/proofs,$(foreach run,$(EQ_SYNTH_RUNS),$(call eq_synth_spec,$(run))))
+
+eqcheck-synth-one:
+	@test -n "$(call eq_synth_field,$(EQ_SYNTH_ONE),2)" || { echo "eqcheck-synth: no run named $(EQ_SYNTH_ONE)"; exit 1; }
+	@rm -rf $(EQ_SYNTH_DIR)/$(EQ_SYNTH_ONE)/synth
+	@mkdir -p $(EQ_SYNTH_DIR)/$(EQ_SYNTH_ONE)/synth
+	@echo "synthesis of $(EQ_SYNTH_ONE)"
+	@$(call pnr_synth,$(call eq_synth_field,$(EQ_SYNTH_ONE),2),$(call eq_synth_enum,$(EQ_SYNTH_ONE)),$(call eq_synth_list,$(EQ_SYNTH_ONE)),$(EQ_SYNTH_DIR)/$(EQ_SYNTH_ONE)/synth) || \
+	  { tail -20 $(EQ_SYNTH_DIR)/$(EQ_SYNTH_ONE)/synth/synth.log; exit 1; }
+
+TOOLS_REQUIRED += $(EQCHECK)

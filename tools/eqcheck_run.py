@@ -1,0 +1,277 @@
+#!/usr/bin/env python3
+# =============================================================================
+# eqcheck_run.py : prove netlists equal to their RTL with eqcheck
+# =============================================================================
+
+import argparse
+import glob
+import json
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+
+# Findings of the reference where an x of the RTL may take any value
+X_FINDINGS = {"x", "undriven", "full_case", "parallel_case"}
+
+# Findings that make the reference unusable or need settings not given here
+REFUSED_FINDINGS = {"stop", "z", "latch", "async"}
+
+# Cells with no logic that the layout adds
+PHYSICAL_CELLS = re.compile(r"^(TAPCELL|FILLER|DECAP)\w*_ASAP7_75t_[RLS]$")
+
+# Top-level supply ports that a layout may add
+SUPPLY_PORTS = {"VDD", "VSS", "VPWR", "VGND"}
+
+
+def parse_args():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--out", required=True, help="work folder of all runs")
+    parser.add_argument(
+        "--run",
+        action="append",
+        default=[],
+        help="name:top:build_enum:file_list:netlist:stages (build_enum - for defaults)",
+    )
+    parser.add_argument("--lib", action="append", default=[], help="Liberty file")
+    parser.add_argument("--clock", default="i_clk")
+    parser.add_argument("--budget", type=int, default=1800, help="seconds per run")
+    parser.add_argument("--threads", type=int, default=2)
+    parser.add_argument("--gatesyn", default="gatesyn")
+    parser.add_argument("--eqcheck", default="eqcheck")
+    parser.add_argument("--summary", help="table of results")
+    return parser.parse_args()
+
+
+# -----------------------------------------------------------------------------
+# Reference
+# -----------------------------------------------------------------------------
+def write_reference(args, run, in_dir, log):
+    command = [args.gatesyn, "ref", "--top", run["top"]]
+    for library in args.lib:
+        command += ["--lib", library]
+    if run["build"] != "-":
+        command += ["-G", "BUILD=dmp_pkg::" + run["build"]]
+    command += [
+        "-o",
+        os.path.join(in_dir, "ref.v"),
+        "--findings",
+        os.path.join(in_dir, "findings.txt"),
+        "-f",
+        run["list"],
+    ]
+    log.write("$ " + " ".join(command) + "\n")
+    log.flush()
+    result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, env=tool_env())
+    if result.returncode != 0:
+        raise RunError(f"reference not written (exit {result.returncode})")
+
+    kinds = set()
+    with open(os.path.join(in_dir, "findings.txt")) as findings:
+        for line in findings:
+            if line.strip():
+                kinds.add(line.split()[0])
+    refused = sorted(kinds & REFUSED_FINDINGS)
+    if refused:
+        raise RunError("reference findings not handled: " + ", ".join(refused))
+    return sorted(kinds & X_FINDINGS)
+
+
+def tool_env():
+    env = dict(os.environ)
+    env["TMPDIR"] = "/tmp"
+    return env
+
+
+# -----------------------------------------------------------------------------
+# Netlist copy
+# -----------------------------------------------------------------------------
+# A routed netlist holds tap and fill cells, which have no Liberty model, and
+# may carry supply ports. The copy drops both and keeps everything else as
+# written. Any such cell with a connection stops the run.
+INSTANCE = re.compile(r"^\s*(\\?\S+)\s+(\\?\S+)\s*\((.*?)\)\s*;\s*$", re.S)
+
+
+def copy_netlist(source, target, top):
+    with open(source) as netlist:
+        text = netlist.read()
+
+    statements = re.split(r"(?<=;)", text)
+    kept = []
+    dropped = {}
+    in_top = False
+    supply = set()
+    for statement in statements:
+        body = statement.strip()
+        header = re.search(r"\bmodule\s+(\\?\S+)\s*\(", body)
+        if header:
+            in_top = header.group(1) == top
+        if in_top:
+            match = INSTANCE.match(statement)
+            if match and PHYSICAL_CELLS.match(match.group(1)):
+                if re.search(r"\.\w+\s*\(\s*\S", match.group(3)):
+                    raise RunError(f"physical cell {match.group(2)} has connections")
+                dropped[match.group(1)] = dropped.get(match.group(1), 0) + 1
+                continue
+            declaration = re.match(r"^(input|output|inout|wire|supply0|supply1)\s+(\w+)$", body)
+            if declaration and declaration.group(2) in SUPPLY_PORTS:
+                supply.add(declaration.group(2))
+                continue
+        kept.append(statement)
+
+    text = "".join(kept)
+    for port in supply:
+        text = re.sub(r"(\(\s*|,\s*)" + port + r"(\s*(?=[,)]))", r"\1", text, count=1)
+        text = re.sub(r",\s*,", ",", text)
+        text = re.sub(r"\(\s*,", "(", text)
+        text = re.sub(r",\s*\)", ")", text)
+        if re.search(r"\b" + port + r"\b", text):
+            raise RunError(f"supply port {port} is still connected in the copy")
+
+    with open(target, "w") as netlist:
+        netlist.write(text)
+    return dropped, sorted(supply)
+
+
+# -----------------------------------------------------------------------------
+# Job
+# -----------------------------------------------------------------------------
+def quoted(items):
+    return "[" + ", ".join("'" + item + "'" for item in items) + "]"
+
+
+def write_job(args, run, work_dir, x_findings):
+    lines = [
+        "input_paths:",
+        "  - ['in/ref.v', 'in/ref.v.boxes']",
+        "  - ['in/net.v', 'in/ref.v.boxes']",
+        f"verilog_design1_top: '{run['top']}'",
+        f"verilog_design2_top: '{run['top']}'",
+        "liberty_files: " + quoted(args.lib),
+        "mode: replace",
+        "golden_x: " + ("dont_care" if x_findings else "free"),
+        "coarse_cells: true",
+        "clock: " + quoted([args.clock]),
+        "report_json: 'report.json'",
+        "log_file: 'eqcheck.log'",
+        f"budget_wall_s: {args.budget}",
+        f"threads: {args.threads}",
+    ]
+    if run["stages"]:
+        lines.append("hints: ['in/stages']")
+    with open(os.path.join(work_dir, "job.yaml"), "w") as job:
+        job.write("\n".join(lines) + "\n")
+
+
+class RunError(Exception):
+    pass
+
+
+# -----------------------------------------------------------------------------
+# One run
+# -----------------------------------------------------------------------------
+def prove(args, spec):
+    fields = spec.split(":")
+    if len(fields) != 6:
+        raise SystemExit(f"malformed run {spec}")
+    run = dict(zip(("name", "top", "build", "list", "netlist", "stages"), fields))
+
+    # The checker refuses a path through a link and inputs in its own folder.
+    work_dir = os.path.realpath(os.path.join(args.out, run["name"]))
+    in_dir = os.path.join(work_dir, "in")
+    shutil.rmtree(work_dir, ignore_errors=True)
+    os.makedirs(in_dir)
+
+    result = {"run": run["name"], "top": run["top"], "result": "FAIL", "exit": "-",
+              "seconds": 0, "detail": ""}
+    start = time.monotonic()
+    with open(os.path.join(work_dir, "run.log"), "w") as log:
+        try:
+            if not run["top"]:
+                raise RunError("run not in the layout table")
+            netlists = sorted(glob.glob(run["netlist"]))
+            if len(netlists) != 1:
+                raise RunError(f"{len(netlists)} netlists match {run['netlist']}")
+            if run["stages"] and not os.path.isdir(run["stages"]):
+                raise RunError(f"no stages folder {run['stages']}")
+
+            x_findings = write_reference(args, run, in_dir, log)
+            dropped, supply = copy_netlist(netlists[0], os.path.join(in_dir, "net.v"), run["top"])
+            if run["stages"]:
+                shutil.copytree(run["stages"], os.path.join(in_dir, "stages"), symlinks=False)
+            write_job(args, run, work_dir, x_findings)
+            log.write(f"netlist {netlists[0]}\n")
+            log.write(f"dropped {dropped} supply ports {supply}\n")
+            log.write(f"x findings {x_findings}\n")
+            log.flush()
+
+            command = [args.eqcheck, "--config", "job.yaml"]
+            log.write("$ " + " ".join(command) + "\n")
+            log.flush()
+            try:
+                status = subprocess.run(command, cwd=work_dir, stdout=log,
+                                        stderr=subprocess.STDOUT, env=tool_env(),
+                                        timeout=args.budget + 300).returncode
+            except subprocess.TimeoutExpired:
+                raise RunError("killed past the budget")
+            result["exit"] = status
+            result["detail"] = verdict(work_dir, status)
+            if status == 0 and result["detail"].startswith("EQUIVALENT"):
+                result["result"] = "PASS"
+        except RunError as error:
+            result["detail"] = str(error)
+            log.write(f"error: {error}\n")
+    result["seconds"] = round(time.monotonic() - start)
+    return result
+
+
+def verdict(work_dir, status):
+    try:
+        with open(os.path.join(work_dir, "report.json")) as report_file:
+            report = json.load(report_file)
+    except (OSError, ValueError):
+        return "no report"
+    if report.get("exit_code") != status:
+        return f"report exit {report.get('exit_code')} differs from {status}"
+    why = report.get("why") or report.get("claim") or ""
+    return f"{report.get('verdict')}: {why}".strip()
+
+
+# -----------------------------------------------------------------------------
+# Main
+# -----------------------------------------------------------------------------
+def main():
+    args = parse_args()
+    if not args.run:
+        print("eqcheck: no runs")
+        return 1
+    os.makedirs(args.out, exist_ok=True)
+
+    results = []
+    for spec in args.run:
+        print(f"eqcheck {spec.split(':')[0]}", flush=True)
+        results.append(prove(args, spec))
+        row = results[-1]
+        print(f"  {row['result']} exit {row['exit']} in {row['seconds']} s: {row['detail'][:200]}",
+              flush=True)
+
+    header = f"{'run':<16} {'top':<22} {'result':<6} {'exit':>4} {'seconds':>7}"
+    lines = [header]
+    for row in results:
+        lines.append(f"{row['run']:<16} {row['top']:<22} {row['result']:<6} "
+                     f"{row['exit']!s:>4} {row['seconds']:>7}")
+    passed = sum(row["result"] == "PASS" for row in results)
+    lines.append(f"{passed} passed, {len(results) - passed} failed")
+    print("\n".join(lines))
+    if args.summary:
+        with open(args.summary, "w") as summary:
+            summary.write("\n".join(lines) + "\n")
+            for row in results:
+                summary.write(f"{row['run']}: {row['detail']}\n")
+    return 0 if passed == len(results) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
