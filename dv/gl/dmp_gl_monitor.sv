@@ -1,0 +1,155 @@
+// =============================================================================
+// dmp_gl_monitor.sv : unknown-value checks and output counts at gate level
+// =============================================================================
+
+module dmp_gl_monitor #(
+    parameter int OUT_W       = 32,
+    parameter int PRDATA_W    = 32,
+    parameter int MAX_REPORTS = 10
+) (
+    input logic                i_clk,
+    input logic                i_rst_n,
+    input logic [   OUT_W-1:0] o_data,
+    input logic                o_ctrl,
+    input logic                o_first,
+    input logic                o_valid,
+    input logic                i_ready,
+    input logic                o_inj,
+    input logic                i_psel,
+    input logic                i_penable,
+    input logic                i_pwrite,
+    input logic [PRDATA_W-1:0] o_prdata,
+    input logic                o_pready,
+    input logic                o_pslverr
+);
+
+  localparam int NUM_CONTROLS = 6;
+  localparam int NUM_TYPES = 4;
+
+  typedef enum int {
+    VALID   = 0,
+    CTRL    = 1,
+    FIRST   = 2,
+    INJ     = 3,
+    PREADY  = 4,
+    PSLVERR = 5
+  } control_e;
+
+  // Values just before each rising edge, as a register would take them.
+  clocking cb @(posedge i_clk);
+    input i_rst_n, o_data, o_ctrl, o_first, o_valid, i_ready, o_inj;
+    input i_psel, i_penable, i_pwrite, o_prdata, o_pready, o_pslverr;
+  endclocking
+
+  string control_names[NUM_CONTROLS] = '{
+      "o_valid",
+      "o_ctrl",
+      "o_first",
+      "o_inj",
+      "o_pready",
+      "o_pslverr"
+  };
+  longint edge_count;
+  bit reset_edge_seen;
+  bit in_reset;
+  longint edges_before_reset;
+  longint unknown_before_reset;
+  longint edges_in_reset;
+  longint edges_after_reset;
+  longint unknown_after[NUM_CONTROLS];
+  longint unknown_in[NUM_CONTROLS];
+  longint wrong_in_reset[NUM_CONTROLS];
+  longint data_unknown;
+  longint prdata_unknown;
+  longint records[NUM_TYPES];
+  longint headers[NUM_TYPES];
+  int reports;
+
+  function automatic void error(string text);
+    if (reports < MAX_REPORTS) $error("gl: edge %0d: %s", edge_count, text);
+    reports++;
+  endfunction
+
+  function automatic void check_reset_value(control_e control, logic value);
+    if (value !== 1'b0) begin
+      wrong_in_reset[control]++;
+      error($sformatf("%s is %b in reset", control_names[control], value));
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Checks on every edge
+  // ---------------------------------------------------------------------------
+  // The outputs seen at an edge were set by the edge before, so an edge
+  // counts as in reset when the edge before sampled i_rst_n low.
+  always @(cb) begin
+    logic [NUM_CONTROLS-1:0] controls;
+    controls = {cb.o_pslverr, cb.o_pready, cb.o_inj, cb.o_first, cb.o_ctrl, cb.o_valid};
+
+    if (!reset_edge_seen) begin
+      edges_before_reset++;
+      if ($isunknown(controls)) unknown_before_reset++;
+
+    end else if (in_reset) begin
+      edges_in_reset++;
+      for (int i = 0; i < NUM_CONTROLS; i++) if ($isunknown(controls[i])) unknown_in[i]++;
+      check_reset_value(VALID, cb.o_valid);
+      check_reset_value(INJ, cb.o_inj);
+      check_reset_value(PREADY, cb.o_pready);
+
+    end else begin
+      edges_after_reset++;
+      for (int i = 0; i < NUM_CONTROLS; i++) begin
+        if ($isunknown(controls[i])) begin
+          unknown_after[i]++;
+          error($sformatf("%s is %b after reset", control_names[i], controls[i]));
+        end
+      end
+      if (cb.o_valid === 1'b1 && $isunknown(cb.o_data)) begin
+        data_unknown++;
+        error($sformatf("o_data is %h with o_valid high", cb.o_data));
+      end
+      if (cb.i_psel && cb.i_penable && !cb.i_pwrite && cb.o_pready === 1'b1 && $isunknown(
+              cb.o_prdata
+          )) begin
+        prdata_unknown++;
+        error($sformatf("o_prdata is %h in a read response", cb.o_prdata));
+      end
+
+      // words taken by the sink, by sector or header type
+      if (cb.o_valid === 1'b1 && cb.i_ready === 1'b1 && !$isunknown(cb.o_data)) begin
+        if (cb.o_ctrl === 1'b0) records[cb.o_data[OUT_W-1-:2]]++;
+        else if (cb.o_ctrl === 1'b1) headers[cb.o_data[OUT_W-1-:2]]++;
+      end
+    end
+
+    in_reset = (cb.i_rst_n !== 1'b1);
+    if (in_reset) reset_edge_seen = 1'b1;
+    edge_count++;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Summary
+  // ---------------------------------------------------------------------------
+  final begin
+    $display("gl: %0d edges before reset, %0d of them with an unknown control output",
+             edges_before_reset, unknown_before_reset);
+    $display("gl: %0d edges checked in reset, %0d after reset", edges_in_reset, edges_after_reset);
+    for (int i = 0; i < NUM_CONTROLS; i++)
+    $display(
+        "gl: %s unknown after reset %0d, unknown in reset %0d, wrong reset value %0d",
+        control_names[i],
+        unknown_after[i],
+        unknown_in[i],
+        wrong_in_reset[i]
+    );
+    $display("gl: o_data unknown with o_valid %0d, o_prdata unknown in a read %0d", data_unknown,
+             prdata_unknown);
+    $display("gl: records by sector %0d %0d %0d %0d", records[0], records[1], records[2],
+             records[3]);
+    $display("gl: idle %0d, crossing headers %0d, trigger headers %0d, timeout headers %0d",
+             headers[0], headers[1], headers[2], headers[3]);
+    if (reports > 0) $display("ERROR gl: %0d unknown or wrong output values", reports);
+  end
+
+endmodule
