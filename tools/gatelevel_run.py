@@ -1,0 +1,243 @@
+#!/usr/bin/env python3
+# =============================================================================
+# gatelevel_run.py : gate-level test runner for Poppy
+# =============================================================================
+"""Runs the gate-level tests of a list on the synthesized netlist in Poppy,
+from unknown register values, and judges each run from its log."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import signal
+import subprocess
+import sys
+import time
+
+PASS_LINE = re.compile(r"^\s*TEST PASSED\s*$", re.MULTILINE)
+ERROR_LINE = re.compile(r"^(ERROR|FATAL|TEST FAILED)|\bERROR gl:", re.MULTILINE)
+COMPARED = re.compile(r"^SCOREBOARD: (\d+) words seen, (\d+) expected, (\d+) compared "
+                      r"\((\d+) records, (\d+) headers\), (\w+)", re.MULTILINE)
+SCOREBOARD_ERRORS = re.compile(r"^SCOREBOARD: (\d+) errors", re.MULTILINE)
+BEFORE = re.compile(r"^gl: (\d+) edges before reset, (\d+) of them with an unknown", re.MULTILINE)
+EDGES = re.compile(r"^gl: (\d+) edges checked in reset, (\d+) after reset", re.MULTILINE)
+CONTROL = re.compile(r"^gl: (o_\w+) unknown after reset (\d+), unknown in reset (\d+), "
+                     r"wrong reset value (\d+)", re.MULTILINE)
+DATA = re.compile(r"^gl: o_data unknown with o_valid (\d+), o_prdata unknown in a read (\d+)",
+                  re.MULTILINE)
+SECTORS = re.compile(r"^gl: records by sector (\d+) (\d+) (\d+) (\d+)", re.MULTILINE)
+CONTROLS = ("o_valid", "o_ctrl", "o_first", "o_inj", "o_pready", "o_pslverr")
+# reset values stated by the datasheet
+RESET_VALUES = ("o_valid", "o_inj", "o_pready")
+TOP = "tb"
+
+
+# -----------------------------------------------------------------------------
+# Test list
+# -----------------------------------------------------------------------------
+class Test:
+    def __init__(self, name, min_records, plusargs):
+        self.name = name
+        self.min_records = min_records
+        self.plusargs = plusargs
+
+    @property
+    def seed(self):
+        for arg in self.plusargs:
+            if arg.startswith("+seed="):
+                return int(arg.split("=", 1)[1])
+        return 1
+
+
+def read_list(path):
+    tests = []
+    with open(path, encoding="utf-8") as handle:
+        for number, line in enumerate(handle, 1):
+            words = line.split("#", 1)[0].split()
+            if not words:
+                continue
+            if len(words) < 3 or not words[1].isdigit() or not all(w.startswith("+") for w in words[2:]):
+                sys.exit(f"{path}:{number}: expected 'name min_records +plusarg..'")
+            tests.append(Test(words[0], int(words[1]), words[2:]))
+    if not tests:
+        sys.exit(f"{path}: no tests")
+    return tests
+
+
+# -----------------------------------------------------------------------------
+# Running
+# -----------------------------------------------------------------------------
+# Cell and macro models run without their specify blocks. Registers start
+# unknown, because no two-state or initial-value option is given.
+def poppy_command(test, args, status_path):
+    command = ["poppy", "sim", "-f", args.files, args.netlist]
+    for library in args.library:
+        command += ["-v", library]
+    command += ["-nospecify", "--timescale", "1ps/1ps", "--top", TOP, "--seed", str(test.seed),
+                "--status", status_path]
+    return command + test.plusargs
+
+
+def run(command, log_path, timeout):
+    start = time.monotonic()
+    with open(log_path, "w", encoding="utf-8") as log:
+        log.write("$ " + shlex.join(command) + "\n")
+        log.flush()
+        try:
+            # A group of its own, so that a time-out also ends its children.
+            process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
+                                       start_new_session=True)
+            try:
+                status = process.wait(timeout=timeout)
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                status = None
+        except OSError as error:
+            log.write(f"cannot start: {error}\n")
+            status = -1
+    return status, time.monotonic() - start
+
+
+# -----------------------------------------------------------------------------
+# Judging
+# -----------------------------------------------------------------------------
+# Every check must find its line. A missing summary line fails the run.
+def judge(test, status, text, timeout):
+    facts = {"records": "-", "headers": "-", "sectors": "-", "in": "-", "after": "-"}
+    problems = []
+    if status is None:
+        return facts, [f"time-out after {timeout} s"]
+    if status == -1:
+        return facts, ["could not start"]
+    if status < 0:
+        return facts, [f"crash (signal {-status})"]
+
+    error = ERROR_LINE.search(text)
+    if error:
+        problems.append("error line: " + text[error.start():].splitlines()[0][:70])
+    if status != 0:
+        problems.append(f"exit status {status}")
+    if not PASS_LINE.search(text):
+        problems.append("no TEST PASSED line")
+
+    compared = COMPARED.search(text)
+    errors = SCOREBOARD_ERRORS.search(text)
+    if not compared or not errors:
+        problems.append("no scoreboard summary")
+    else:
+        facts["records"] = compared.group(4)
+        facts["headers"] = compared.group(5)
+        if int(compared.group(4)) < test.min_records:
+            problems.append(f"{compared.group(4)} records compared, under {test.min_records}")
+        if int(errors.group(1)) != 0:
+            problems.append(f"{errors.group(1)} scoreboard errors")
+
+    before = BEFORE.search(text)
+    edges = EDGES.search(text)
+    controls = {match.group(1): match for match in CONTROL.finditer(text)}
+    data = DATA.search(text)
+    sectors = SECTORS.search(text)
+    if not (before and edges and data and sectors) or set(controls) != set(CONTROLS):
+        problems.append("no unknown-value summary")
+        return facts, problems
+
+    facts["in"] = edges.group(1)
+    facts["after"] = edges.group(2)
+    facts["sectors"] = "/".join(sectors.groups())
+    if int(before.group(2)) == 0:
+        problems.append("the outputs were known before reset, so the run did not start from X")
+    if int(edges.group(1)) == 0 or int(edges.group(2)) == 0:
+        problems.append("no edge checked in or after reset")
+    for name in CONTROLS:
+        if int(controls[name].group(2)):
+            problems.append(f"{name} unknown after reset in {controls[name].group(2)} edges")
+        if name in RESET_VALUES and int(controls[name].group(4)):
+            problems.append(f"{name} off its reset value in {controls[name].group(4)} edges")
+    if int(data.group(1)) or int(data.group(2)):
+        problems.append("unknown o_data or o_prdata")
+    if any(int(count) == 0 for count in sectors.groups()):
+        problems.append("a sector sent no record")
+    return facts, problems
+
+
+def run_one(test, args):
+    log_path = os.path.join(args.out, "logs", f"{test.name}.log")
+    status_path = os.path.join(args.out, "logs", f"{test.name}.status")
+    status, seconds = run(poppy_command(test, args, status_path), log_path, args.timeout)
+    with open(log_path, encoding="utf-8", errors="replace") as log:
+        text = log.read()
+    facts, problems = judge(test, status, text, args.timeout)
+    return test, seconds, facts, problems, log_path
+
+
+# -----------------------------------------------------------------------------
+# Main
+# -----------------------------------------------------------------------------
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("test_list")
+    parser.add_argument("--files", required=True, help="file list of the testbench")
+    parser.add_argument("--netlist", required=True)
+    parser.add_argument("--library", action="append", default=[], help="cell model file")
+    parser.add_argument("--out", required=True, help="build folder")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--timeout", type=int, default=1200, help="seconds per run")
+    parser.add_argument("--only", default="", help="regular expression on test names")
+    args = parser.parse_args()
+
+    for path in [args.files, args.netlist] + args.library:
+        if not os.path.isfile(path):
+            sys.exit(f"missing input {path}")
+    if not args.library:
+        sys.exit("no cell model files")
+    tests = read_list(args.test_list)
+    if args.only:
+        tests = [test for test in tests if re.search(args.only, test.name)]
+        if not tests:
+            sys.exit(f"no test matches {args.only}")
+    os.makedirs(os.path.join(args.out, "logs"), exist_ok=True)
+
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = [pool.submit(run_one, test, args) for test in tests]
+        for future in concurrent.futures.as_completed(futures):
+            result = future.result()
+            results.append(result)
+            test, seconds, _, problems, _ = result
+            print(f"{'FAIL' if problems else 'PASS':<6} {test.name} ({seconds:.0f} s)", flush=True)
+
+    # -------------------------------------------------------------------------
+    # Summary
+    # -------------------------------------------------------------------------
+    order = {test.name: index for index, test in enumerate(tests)}
+    results.sort(key=lambda result: order[result[0].name])
+    width = max(len(test.name) for test in tests)
+    print()
+    print(f"{'test':<{width}}  {'result':<6} {'time':>6} {'records':>8} {'headers':>8} "
+          f"{'edges in reset':>14} {'after':>8}  records by sector")
+    print("-" * (width + 80))
+    failed = 0
+    for test, seconds, facts, problems, log_path in results:
+        verdict = "FAIL" if problems else "PASS"
+        failed += bool(problems)
+        print(f"{test.name:<{width}}  {verdict:<6} {seconds:>5.0f}s {facts['records']:>8} "
+              f"{facts['headers']:>8} {facts['in']:>14} {facts['after']:>8}  {facts['sectors']}")
+        for problem in problems:
+            print(f"{'':<{width}}  {problem} ({log_path})")
+    print("-" * (width + 80))
+    print(f"PASS {len(results) - failed}  FAIL {failed}")
+
+    with open(os.path.join(args.out, "results.tsv"), "w", encoding="utf-8") as handle:
+        handle.write("test\tverdict\tseconds\trecords\theaders\tedges_in_reset\tedges_after_reset\t"
+                     "sectors\tlog\n")
+        for test, seconds, facts, problems, log_path in results:
+            handle.write(f"{test.name}\t{'FAIL' if problems else 'PASS'}\t{seconds:.0f}\t"
+                         f"{facts['records']}\t{facts['headers']}\t{facts['in']}\t{facts['after']}\t"
+                         f"{facts['sectors']}\t{log_path}\n")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
