@@ -162,7 +162,16 @@ elab: filelists
 # -----------------------------------------------------------------------------
 # Gate level
 # -----------------------------------------------------------------------------
-# GATE-LEVEL-SECTION
+# The synthesized large build runs top-level tests in the simulator of
+# record, from unknown register values, with the platform's cell models and
+# the macro models. The netlist of make synth is reused while it is newer
+# than the RTL. The target is not part of CI.
+.PHONY: gatelevel
+
+include tools/gatelevel.mk
+
+gatelevel: filelists $(GL_NETLIST)
+	$(gatelevel_run)
 
 # -----------------------------------------------------------------------------
 # Synthesis
