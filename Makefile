@@ -152,7 +152,57 @@ elab: filelists
 # -----------------------------------------------------------------------------
 # Layout
 # -----------------------------------------------------------------------------
-# LAYOUT-SECTION
+# Each run lays out one unit of one build from the same config and SDC, as
+# name:top:build. Units without a build parameter are the same in both
+# builds and run once (build any). A run fails on a missing report or a miss
+# of any figure, and the summary prints every run. Not part of ci.
+PNR_DIR    := $(BUILD_DIR)/pnr
+PNR_CONFIG := syn/pnr/config.mk
+PNR_TABLE  := regfile:dmp_regfile:large \
+              regfile_small:dmp_regfile:small \
+              extractor:dmp_edge_extractor:any \
+              deskew:dmp_deskew:any \
+              assembler:dmp_word_assembler:any \
+              buffer:dmp_latency_buffer:large \
+              buffer_small:dmp_latency_buffer:small \
+              matcher:dmp_trigger_matcher:large \
+              matcher_small:dmp_trigger_matcher:small \
+              builder:dmp_event_builder:large \
+              builder_small:dmp_event_builder:small \
+              inj_cal:dmp_inj_cal:large \
+              inj_cal_small:dmp_inj_cal:small
+PNR_RUNS   ?= $(foreach entry,$(PNR_TABLE),$(word 1,$(subst :, ,$(entry))))
+
+pnr_field   = $(word $(2),$(subst :, ,$(filter $(1):%,$(PNR_TABLE))))
+pnr_top     = $(call pnr_field,$(1),2)
+pnr_build   = $(call pnr_field,$(1),3)
+pnr_enum    = $(if $(filter any,$(call pnr_build,$(1))),-,$(BUILD_ENUM_$(call pnr_build,$(1))))
+pnr_list    = $(RTL_LIST_$(if $(filter any,$(call pnr_build,$(1))),large,$(call pnr_build,$(1))))
+
+include tools/pnr.mk
+
+.PHONY: pnr $(addprefix pnr-,$(PNR_RUNS))
+
+pnr: filelists
+	@status=0; for run in $(PNR_RUNS); do \
+	  $(MAKE) --no-print-directory pnr-$$run || status=1; \
+	done; \
+	python3 syn/pnr/summary.py $(PNR_DIR) $(PNR_RUNS) || status=1; \
+	exit $$status
+
+$(addprefix pnr-,$(PNR_RUNS)): pnr-%:
+	@test -n "$(call pnr_top,$*)" || { echo "pnr: no run named $*"; exit 1; }
+	@rm -rf $(PNR_DIR)/$*
+	@mkdir -p $(PNR_DIR)/$*/synth $(PNR_DIR)/$*/flow
+	@echo "pnr $*: synthesis of $(call pnr_top,$*)"
+	@date +%s > $(PNR_DIR)/$*/start
+	@$(call pnr_synth,$(call pnr_top,$*),$(call pnr_enum,$*),$(call pnr_list,$*),$(PNR_DIR)/$*/synth) || \
+	  { tail -20 $(PNR_DIR)/$*/synth/synth.log; exit 1; }
+	@echo "pnr $*: layout"
+	@$(call pnr_flow,$*,$(call pnr_top,$*),$(PNR_DIR)/$*/synth/$(call pnr_top,$*).v,$(PNR_DIR)/$*/flow) || \
+	  { tail -30 $(PNR_DIR)/$*/flow/flow.log; date +%s > $(PNR_DIR)/$*/end; exit 1; }
+	@date +%s > $(PNR_DIR)/$*/end
+	@python3 syn/pnr/summary.py $(PNR_DIR) $*
 
 # -----------------------------------------------------------------------------
 # Equivalence
