@@ -19,9 +19,6 @@ X_FINDINGS = {"x", "undriven", "full_case", "parallel_case"}
 # Findings that make the reference unusable or need settings not given here
 REFUSED_FINDINGS = {"stop", "z", "latch", "async"}
 
-# Cells with no logic that the layout adds
-PHYSICAL_CELLS = re.compile(r"^(TAPCELL|FILLER|DECAP)\w*_ASAP7_75t_[RLS]$")
-
 # Top-level supply ports that a layout may add
 SUPPLY_PORTS = {"VDD", "VSS", "VPWR", "VGND"}
 
@@ -88,51 +85,31 @@ def tool_env():
 # -----------------------------------------------------------------------------
 # Netlist copy
 # -----------------------------------------------------------------------------
-# A routed netlist holds tap and fill cells, which have no Liberty model, and
-# may carry supply ports. The copy drops both and keeps everything else as
-# written. Any such cell with a connection stops the run.
-INSTANCE = re.compile(r"^\s*(\\?\S+)\s+(\\?\S+)\s*\((.*?)\)\s*;\s*$", re.S)
-
-
+# The checker refuses top ports that the reference lacks, so supply ports that
+# the layout adds are taken out of a copy. A supply port that is still
+# connected stops the run. Tap and fill cells stay, and the checker drops and
+# counts those without pins.
 def copy_netlist(source, target, top):
     with open(source) as netlist:
         text = netlist.read()
 
-    statements = re.split(r"(?<=;)", text)
-    kept = []
-    dropped = {}
-    in_top = False
-    supply = set()
-    for statement in statements:
-        body = statement.strip()
-        header = re.search(r"\bmodule\s+(\\?\S+)\s*\(", body)
-        if header:
-            in_top = header.group(1) == top
-        if in_top:
-            match = INSTANCE.match(statement)
-            if match and PHYSICAL_CELLS.match(match.group(1)):
-                if re.search(r"\.\w+\s*\(\s*\S", match.group(3)):
-                    raise RunError(f"physical cell {match.group(2)} has connections")
-                dropped[match.group(1)] = dropped.get(match.group(1), 0) + 1
-                continue
-            declaration = re.match(r"^(input|output|inout|wire|supply0|supply1)\s+(\w+)$", body)
-            if declaration and declaration.group(2) in SUPPLY_PORTS:
-                supply.add(declaration.group(2))
-                continue
-        kept.append(statement)
-
-    text = "".join(kept)
-    for port in supply:
-        text = re.sub(r"(\(\s*|,\s*)" + port + r"(\s*(?=[,)]))", r"\1", text, count=1)
-        text = re.sub(r",\s*,", ",", text)
-        text = re.sub(r"\(\s*,", "(", text)
-        text = re.sub(r",\s*\)", ")", text)
-        if re.search(r"\b" + port + r"\b", text):
-            raise RunError(f"supply port {port} is still connected in the copy")
+    header = re.search(r"\bmodule\s+" + re.escape(top) + r"\s*\((.*?)\);", text, re.S)
+    if not header:
+        raise RunError(f"no module {top} in {source}")
+    ports = [port.strip() for port in header.group(1).split(",")]
+    supply = [port for port in ports if port in SUPPLY_PORTS]
+    if supply:
+        kept = ", ".join(port for port in ports if port not in SUPPLY_PORTS)
+        text = text[:header.start(1)] + kept + text[header.end(1):]
+        for port in supply:
+            text, count = re.subn(r"^\s*(input|output|inout|wire|supply0|supply1)\s+"
+                                  + port + r"\s*;\s*\n", "", text, flags=re.M)
+            if re.search(r"\b" + port + r"\b", text):
+                raise RunError(f"supply port {port} is connected in the netlist")
 
     with open(target, "w") as netlist:
         netlist.write(text)
-    return dropped, sorted(supply)
+    return supply
 
 
 # -----------------------------------------------------------------------------
@@ -198,12 +175,12 @@ def prove(args, spec):
                 raise RunError(f"no stages folder {run['stages']}")
 
             x_findings = write_reference(args, run, in_dir, log)
-            dropped, supply = copy_netlist(netlists[0], os.path.join(in_dir, "net.v"), run["top"])
+            supply = copy_netlist(netlists[0], os.path.join(in_dir, "net.v"), run["top"])
             if run["stages"]:
                 shutil.copytree(run["stages"], os.path.join(in_dir, "stages"), symlinks=False)
             write_job(args, run, work_dir, x_findings)
             log.write(f"netlist {netlists[0]}\n")
-            log.write(f"dropped {dropped} supply ports {supply}\n")
+            log.write(f"supply ports taken out {supply}\n")
             log.write(f"x findings {x_findings}\n")
             log.flush()
 
