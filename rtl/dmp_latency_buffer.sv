@@ -5,7 +5,11 @@
 module dmp_latency_buffer
   import dmp_pkg::*;
 #(
-    parameter build_e BUILD = BUILD_LARGE
+    parameter build_e BUILD       = BUILD_LARGE,
+    parameter int     RING_DEPTH  = build_ring_depth(BUILD),
+    parameter int     INDEX_DEPTH = build_index_depth(BUILD),
+    parameter int     MAX_LATENCY = build_max_latency(BUILD),
+    parameter int     EVICT_GUARD = 8
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -49,19 +53,24 @@ module dmp_latency_buffer
   // ---------------------------------------------------------------------------
   // Sizes
   // ---------------------------------------------------------------------------
-  localparam int RING_DEPTH = build_ring_depth(BUILD);
-  localparam int INDEX_DEPTH = build_index_depth(BUILD);
   localparam int RING_ADDR_W = $clog2(RING_DEPTH);
   localparam int PTR_W = RING_ADDR_W + 1;
   localparam int INDEX_W = RING_ADDR_W + 1;
-  localparam int MAX_COUNT = 2 ** COUNT_W - 1;
-  localparam int EVICT_DIST = INDEX_DEPTH - 8;
+  localparam int MAX_COUNT = (RING_DEPTH <= 2 ** COUNT_W) ? RING_DEPTH - 1 : 2 ** COUNT_W - 1;
+  localparam int EVICT_DIST = INDEX_DEPTH - EVICT_GUARD;
   localparam int WQ_DEPTH = 2;
   localparam int REQ_DEPTH = 2;
   localparam int DESC_DEPTH = 4;
   localparam int JOB_DEPTH = 4;
-  localparam int INDEX_WORDS = 2 ** (SLOT_W - SLOT_SUB_W);
-  localparam int LAG_W = LATENCY_W + 1;
+  localparam int LAG_W = $clog2(MAX_LATENCY + 2 ** WINDOW_W);
+
+  if ((RING_DEPTH < 2) || (2 ** RING_ADDR_W != RING_DEPTH)) begin : g_bad_ring
+    $error("dmp_latency_buffer: ring depth %0d is not a power of two", RING_DEPTH);
+  end
+
+  if ((EVICT_GUARD < 2) || (EVICT_GUARD >= INDEX_DEPTH)) begin : g_bad_guard
+    $error("dmp_latency_buffer: guard %0d does not fit %0d slots", EVICT_GUARD, INDEX_DEPTH);
+  end
 
   typedef logic [RING_ADDR_W-1:0] addr_t;
   typedef logic [PTR_W-1:0] ptr_t;
@@ -167,7 +176,9 @@ module dmp_latency_buffer
   assign rec_on = (mode_of(i_mode, rec_xing.seq) != MODE_OFF);
 
   // A record is also dropped when its crossing already holds MAX_COUNT
-  // records, because the descriptor count could not say more.
+  // records, because the descriptor count could not say more. A ring of fewer
+  // than 16 entries lowers the limit to RING_DEPTH - 1, so that the span of
+  // a crossing fits the ring address.
   assign ring_full    = (wr_ptr_r[RING_ADDR_W] != free_ptr_r[RING_ADDR_W]) &&
                         (wr_ptr_r[RING_ADDR_W-1:0] == free_ptr_r[RING_ADDR_W-1:0]);
   assign rec_accept = rec_valid_r && rec_on && !ring_full && (rec_count != count_t'(MAX_COUNT));
@@ -248,8 +259,9 @@ module dmp_latency_buffer
   index_t store_data;
 
   dmp_slot_store #(
-      .BUILD (BUILD),
-      .DATA_W(INDEX_W)
+      .BUILD      (BUILD),
+      .INDEX_DEPTH(INDEX_DEPTH),
+      .DATA_W     (INDEX_W)
   ) u_index (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
@@ -284,8 +296,19 @@ module dmp_latency_buffer
 
   assign close_stream = (mode_of(i_mode, wr_xing_r.seq) == MODE_STREAM);
 
+  // The lookups read a copy padded with zeros to every value of the slot
+  // fields, so that no slot can index past the end. The padding is constant
+  // and only narrows the select.
   if (BUILD == BUILD_LARGE) begin : g_stream_packed
-    logic [INDEX_WORDS-1:0][SLOTS_PER_WORD-1:0] stream_r;
+    localparam int WORDS = INDEX_DEPTH / SLOTS_PER_WORD;
+    localparam int WORD_ADDR_W = (WORDS > 1) ? $clog2(WORDS) : 1;
+    localparam int READ_WORDS = 2 ** WORD_ADDR_W;
+    localparam int READ_SUBS = 2 ** SLOT_SUB_W;
+
+    typedef logic [READ_SUBS-1:0] subs_t;
+
+    logic  [     WORDS-1:0][SLOTS_PER_WORD-1:0] stream_r;
+    subs_t [READ_WORDS-1:0]                     stream_read;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -295,14 +318,21 @@ module dmp_latency_buffer
       end
     end
 
+    always_comb begin
+      stream_read = '0;
+      for (int word = 0; word < WORDS; word++) stream_read[word] = subs_t'(stream_r[word]);
+    end
+
     for (genvar choice = 0; choice < NEXT_CHOICES; choice++) begin : g_lookup
-      assign next_stored[choice] = stream_r[next_live[choice].slot[SLOT_W-1:SLOT_SUB_W]]
-                                           [next_live[choice].slot[SLOT_SUB_W-1:0]];
+      assign next_stored[choice] = stream_read[next_live[choice].slot[SLOT_SUB_W+:WORD_ADDR_W]]
+                                              [next_live[choice].slot[SLOT_SUB_W-1:0]];
     end
   end else begin : g_stream_flat
-    localparam int FLAT_W = $clog2(INDEX_DEPTH);
+    localparam int FLAT_W = (INDEX_DEPTH > 1) ? $clog2(INDEX_DEPTH) : 1;
+    localparam int READ_SLOTS = 2 ** FLAT_W;
 
     logic [INDEX_DEPTH-1:0] stream_r;
+    logic [ READ_SLOTS-1:0] stream_read;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -312,8 +342,10 @@ module dmp_latency_buffer
       end
     end
 
+    assign stream_read = READ_SLOTS'(stream_r);
+
     for (genvar choice = 0; choice < NEXT_CHOICES; choice++) begin : g_lookup
-      assign next_stored[choice] = stream_r[next_live[choice].slot[FLAT_W-1:0]];
+      assign next_stored[choice] = stream_read[next_live[choice].slot[FLAT_W-1:0]];
     end
   end
 
@@ -669,7 +701,7 @@ module dmp_latency_buffer
   assign look_start = s2_r.chain ? last_end_r : prefetch_start_r;
   assign look_end   = store_data.start;
   assign look_span  = look_end - look_start;
-  assign look_count = look_span[COUNT_W-1:0];
+  assign look_count = count_t'(look_span);
 
   // claims are contiguous in ring order, so the full pointer is rebuilt from
   // the last claim
@@ -729,7 +761,8 @@ module dmp_latency_buffer
   entry_t ring_rdata;
 
   dmp_lb_copy #(
-      .BUILD(BUILD)
+      .BUILD     (BUILD),
+      .RING_DEPTH(RING_DEPTH)
   ) u_copy (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -808,6 +841,15 @@ module dmp_latency_buffer
   a_write_slot_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     slot_valid(BUILD, INDEX_DEPTH, wr_xing_r.slot));
+
+  a_lookup_slot_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    slot_valid(BUILD, INDEX_DEPTH, next_live[live_choice].slot));
+
+  // the lag register is sized for the largest latency the register file takes
+  a_latency_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_cfg.latency <= LATENCY_W'(MAX_LATENCY)));
 
   // registered live checks against their direct forms
   seq_t free_limit_r;
@@ -939,7 +981,7 @@ module dmp_latency_buffer
 
   a_index_not_reused :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (issue && sel_read) |-> seq_ge(
-      sel_xing.seq + seq_t'(INDEX_DEPTH - 4), wm_r
+      sel_xing.seq + seq_t'(INDEX_DEPTH - EVICT_GUARD / 2), wm_r
   ));
 
   a_lookup_aligned :

@@ -5,8 +5,9 @@
 module dmp_slot_store
   import dmp_pkg::*;
 #(
-    parameter build_e BUILD  = BUILD_LARGE,
-    parameter int     DATA_W = 12
+    parameter build_e BUILD       = BUILD_LARGE,
+    parameter int     INDEX_DEPTH = build_index_depth(BUILD),
+    parameter int     DATA_W      = 12
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -34,14 +35,24 @@ module dmp_slot_store
   if (BUILD == BUILD_LARGE) begin : g_packed
 
     // -------------------------------------------------------------------------
-    // Five entries per word of a 128 x 64 RAM
+    // Five entries per word of a 64-bit RAM
     // -------------------------------------------------------------------------
-    localparam int WORDS = 128;
+    localparam int WORDS = INDEX_DEPTH / SLOTS_PER_WORD;
     localparam int WORD_BITS = 64;
     localparam int WORD_ADDR_W = SLOT_W - SLOT_SUB_W;
+    localparam int RAM_ADDR_W = (WORDS > 1) ? $clog2(WORDS) : 1;
     localparam int LAST_SUB = SLOTS_PER_WORD - 1;
+    localparam int READ_SUBS = 2 ** SLOT_SUB_W;
 
     typedef logic [SLOTS_PER_WORD-1:0][DATA_W-1:0] row_t;
+
+    // Rows are read through a copy padded with zeros to every sub value, so
+    // that no sub can index past the end. The padding is constant.
+    typedef logic [READ_SUBS-1:0][DATA_W-1:0] read_row_t;
+
+    if ((WORDS * SLOTS_PER_WORD != INDEX_DEPTH) || (WORDS > 2 ** WORD_ADDR_W)) begin : g_bad_depth
+      $error("dmp_slot_store: %0d slots do not fill whole words", INDEX_DEPTH);
+    end
 
     if (SLOTS_PER_WORD * DATA_W > WORD_BITS) begin : g_too_wide
       $error("dmp_slot_store: %0d-bit entries do not pack five to a word", DATA_W);
@@ -58,10 +69,11 @@ module dmp_slot_store
     row_t                   flush_row;
 
     logic                   ram_ce;
-    logic [WORD_ADDR_W-1:0] ram_addr;
+    logic [ RAM_ADDR_W-1:0] ram_addr;
     logic [  WORD_BITS-1:0] ram_wdata;
     logic [  WORD_BITS-1:0] ram_rdata;
-    row_t                   ram_row;
+    read_row_t              ram_row;
+    read_row_t              hold_row;
 
     logic [ SLOT_SUB_W-1:0] rd_sub_r;
     logic                   rd_hit_r;
@@ -97,7 +109,7 @@ module dmp_slot_store
     assign o_rd_ready = !flush;
     assign rd_accept  = i_rd_valid && !flush;
     assign ram_ce     = flush || rd_accept;
-    assign ram_addr   = flush ? wr_word : rd_word;
+    assign ram_addr   = flush ? wr_word[RAM_ADDR_W-1:0] : rd_word[RAM_ADDR_W-1:0];
     assign ram_wdata  = WORD_BITS'(flush_row);
 
     dmp_ram_sp #(
@@ -112,13 +124,14 @@ module dmp_slot_store
         .o_rdata(ram_rdata)
     );
 
-    assign ram_row = ram_rdata[$bits(row_t)-1:0];
+    assign ram_row  = read_row_t'(ram_rdata[$bits(row_t)-1:0]);
+    assign hold_row = read_row_t'(hold_r);
 
     // read stage 1, entries of the word being filled come from the register
     always_ff @(posedge i_clk) begin
       rd_sub_r  <= rd_sub;
       rd_hit_r  <= (rd_word == hold_word_r);
-      rd_hold_r <= hold_r[rd_sub];
+      rd_hold_r <= hold_row[rd_sub];
     end
 
     // read stage 2
@@ -136,8 +149,8 @@ module dmp_slot_store
     // -------------------------------------------------------------------------
     // One entry per slot
     // -------------------------------------------------------------------------
-    localparam int SLOTS = build_index_depth(BUILD);
-    localparam int ADDR_W = $clog2(SLOTS);
+    localparam int SLOTS = INDEX_DEPTH;
+    localparam int ADDR_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
 
     logic              ram_ce;
     logic [ADDR_W-1:0] ram_addr;
@@ -206,14 +219,14 @@ module dmp_slot_store
   a_write_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_wr_valid && written_r) |-> (i_wr_slot == slot_next(
-      BUILD, build_index_depth(BUILD), last_slot_r
+      BUILD, INDEX_DEPTH, last_slot_r
   )));
 
   a_write_slot_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid |-> slot_valid(BUILD, build_index_depth(BUILD), i_wr_slot));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid |-> slot_valid(BUILD, INDEX_DEPTH, i_wr_slot));
 
   a_read_slot_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> slot_valid(BUILD, build_index_depth(BUILD), i_rd_slot));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> slot_valid(BUILD, INDEX_DEPTH, i_rd_slot));
 
   a_read_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
