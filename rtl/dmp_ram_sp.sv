@@ -32,13 +32,26 @@ module dmp_ram_sp #(
     // -------------------------------------------------------------------------
     // Flop array
     // -------------------------------------------------------------------------
+    localparam int READ_DEPTH = 2 ** ADDR_W;
+
     logic [WIDTH-1:0] mem_r[DEPTH];
     logic [WIDTH-1:0] rdata_r;
+    logic [WIDTH-1:0] read_table[READ_DEPTH];
+
+    // The read mux covers every address value, and those past DEPTH read
+    // zero, so that no read indexes outside the array.
+    for (genvar entry = 0; entry < READ_DEPTH; entry++) begin : g_read
+      if (entry < DEPTH) begin : g_word
+        assign read_table[entry] = mem_r[entry];
+      end else begin : g_spare
+        assign read_table[entry] = '0;
+      end
+    end
 
     always_ff @(posedge i_clk) begin
       if (i_ce) begin
         if (i_we) mem_r[i_addr] <= i_wdata;
-        else rdata_r <= mem_r[i_addr];
+        else rdata_r <= read_table[i_addr];
       end
     end
 
@@ -128,8 +141,30 @@ module dmp_ram_sp #(
 
   end else begin : g_unsupported
 
-    $error("dmp_ram_sp: no mapping for %0d x %0d", DEPTH, WIDTH);
+    // An array over the flop limit maps to a macro or fails elaboration.
+    $fatal(1, "dmp_ram_sp: no macro for %0d x %0d", DEPTH, WIDTH);
 
   end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The wrapper has no reset, so the enable is checked from the first cycle
+  // in which the parent drives it known.
+  a_ce_known :
+  assert property (@(posedge i_clk) !$isunknown($past(i_ce)) |-> !$isunknown(i_ce));
+
+  a_control_known :
+  assert property (@(posedge i_clk) (i_ce === 1'b1) |-> !$isunknown({i_we, i_addr}));
+
+  a_wdata_known :
+  assert property (@(posedge i_clk) (i_ce === 1'b1 && i_we === 1'b1) |-> !$isunknown(i_wdata));
+
+  if (DEPTH < 2 ** ADDR_W) begin : g_addr_check
+    a_addr_in_range :
+    assert property (@(posedge i_clk) (i_ce === 1'b1) |-> (int'(i_addr) < DEPTH));
+  end
+`endif
 
 endmodule
