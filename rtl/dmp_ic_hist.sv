@@ -110,17 +110,17 @@ module dmp_ic_hist
 
   assign walk_done = !walk_valid_r || (walk_line_r == LINE_IDX_W'(NUM_DATA_LINES - 1));
 
-  // round robin from the sector after the last one served
+  // round robin, the first waiting sector above the last one served, else
+  // the first waiting sector
   always_comb begin
-    pick_valid  = 1'b0;
+    pick_valid  = |i_head_valid;
     pick_sector = '0;
-    for (int step = NUM_SECTORS; step >= 1; step--) begin
-      int candidate;
-      candidate = int'(last_sector_r) + step;
-      if (candidate >= NUM_SECTORS) candidate = candidate - NUM_SECTORS;
-      if (i_head_valid[candidate]) begin
-        pick_valid  = 1'b1;
-        pick_sector = SECTOR_W'(candidate);
+    for (int sector = NUM_SECTORS - 1; sector >= 0; sector--) begin
+      if (i_head_valid[sector]) pick_sector = SECTOR_W'(sector);
+    end
+    for (int sector = NUM_SECTORS - 1; sector >= 0; sector--) begin
+      if (i_head_valid[sector] && (SECTOR_W'(sector) > last_sector_r)) begin
+        pick_sector = SECTOR_W'(sector);
       end
     end
   end
@@ -140,7 +140,8 @@ module dmp_ic_hist
   logic [    LANE_W-1:0] rq_lane_r;
   logic [HIST_BIN_W-1:0] walk_bin;
 
-  assign walk_bin = walk_r.bin[walk_line_r];
+  // the word shifts down one line per step, so line 0 is the current one
+  assign walk_bin = walk_r.bin[0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -151,7 +152,7 @@ module dmp_ic_hist
     end else begin
       phase_r <= !phase_r;
       if (phase_r) begin
-        rq_valid_r <= walk_valid_r && walk_r.hit[walk_line_r];
+        rq_valid_r <= walk_valid_r && walk_r.hit[0];
         if (walk_done) begin
           walk_valid_r <= pick_valid;
           if (pick_valid) last_sector_r <= pick_sector;
@@ -175,6 +176,8 @@ module dmp_ic_hist
           end
         end
       end else begin
+        walk_r.hit  <= walk_r.hit >> 1;
+        walk_r.bin  <= walk_r.bin >> HIST_BIN_W;
         walk_line_r <= walk_line_r + 1'b1;
         walk_base_r <= walk_base_r + LINE_STEP;
       end
@@ -392,6 +395,13 @@ module dmp_ic_hist
   a_walk_line_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     walk_valid_r |-> (walk_line_r < LINE_IDX_W'(NUM_DATA_LINES)));
+
+  a_last_sector_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(last_sector_r) < NUM_SECTORS);
+
+  a_pick_sector_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pick_valid |-> ((int'(pick_sector) < NUM_SECTORS) && |(i_head_valid >> pick_sector)));
 `endif
 
 endmodule
