@@ -67,25 +67,41 @@ All inputs are sampled and all outputs change on the rising edge of
 
 A beat transfers in a cycle with ``o_valid`` and ``i_ready`` both high. While
 ``o_valid`` is high and ``i_ready`` low, ``o_data``, ``o_ctrl`` and
-``o_first`` hold. ``o_valid`` is low while ``i_rst_n`` is low and is high in
-every cycle from the second cycle after reset ends, because idle words fill
-every cycle with nothing else to send.
+``o_first`` hold. ``o_valid`` is low while ``i_rst_n`` is low and in the
+first cycle after reset, and high in every later cycle, because idle words
+fill every cycle with nothing else to send.
+
+``o_valid``, ``o_pready``, ``o_pslverr`` and ``o_inj`` are gated by
+``i_rst_n`` without a register, so they are already low in the first cycle
+of a reset. The reset input therefore has a combinational path to these four
+outputs, which the layout must time from input to output.
 
 In the small build each 32-bit word leaves as two beats: bits 31:16 with
 ``o_first`` high, then bits 15:0 with ``o_first`` low, both with the word's
-``o_ctrl``. The first beat after reset is always a first beat, so a
-serializer can realign after a reset of either side.
+``o_ctrl``. A transferred first beat is followed by the second beat of its
+word, and a transferred second beat by the first beat of the next word. The
+first beat after reset is always a first beat, so a serializer can realign
+after a reset of either side. In the large build ``o_first`` is always high.
 
 2.2 APB
 -------
 
-The slave follows APB3. Every access has at least one wait state, and reads
-of the histogram RAM take several. ``o_pready`` is low during reset. An
-access whose setup phase spans the end of reset is answered normally, because
-the slave acts on the access phase only. ``o_pslverr`` is raised, and the
-access has no effect, for an unmapped address, for a MODE write while a mode
-change is pending, and for a field value listed as refused in section 10.
-Writes to read-only registers are ignored without error.
+The slave follows APB3. ``o_pready`` is high only in an access phase, and
+``o_pslverr`` only with ``o_pready``. Both are low during reset. The cycles
+of an access phase are counted from the first one with ``i_rst_n`` high, so
+an access whose setup phase spans the end of reset is answered normally.
+
+Every access is answered in the fourth cycle of its access phase, after
+three wait states, except a read in the CAL_HIST window (0x10000 to
+0x1FFFF). Such a read is answered after at least three wait states, and at
+the latest in the eighth cycle of its access phase in which CAL_STAT.BUSY is
+low. During a calibration it also waits for a free cycle of the histogram RAM
+(section 9.5).
+
+``o_pslverr`` is raised, and the access has no effect, for an unmapped
+address, for a MODE write while a mode change is pending, and for a field
+value listed as refused in section 10. Writes to read-only registers are
+ignored without error.
 
 3. Sampling and Line Map
 ========================
@@ -405,9 +421,9 @@ CAL_EMPTY in cycle *W + 1*. It then runs these steps:
 
 1. The histograms are cleared in HIST_WORDS cycles (1,564 in the large build,
    391 in the small build). CAL_HIST reads 0 from cycle *W + 1*.
-2. PULSES pulses are fired with the INJ_CFG values, the first rising in cycle
-   *P1 = W + 1 + HIST_WORDS* and pulse *k* in *P1 + k PERIOD*. INJ_STAT shows
-   this train like any other.
+2. PULSES pulses are fired with the INJ_CFG values taken at the START, the
+   first rising in cycle *P1 = W + 1 + HIST_WORDS* and pulse *k* in
+   *P1 + k PERIOD*. INJ_STAT shows this train like any other.
 3. Reference edges sampled from cycle *P1* to cycle *PL + PERIOD - 16*, with
    *PL* the first cycle of the last pulse, are booked or skipped. The words
    must reach the samplers within that span.
@@ -471,9 +487,11 @@ offsets. CAL_OFS[s][0] must not be written while a calibration runs.
 9.5 Histogram reads
 -------------------
 
-CAL_HIST can be read at any time, during and after a calibration. A read
-waits for a free cycle of the histogram RAM, which the increments of one
-pulse hold for up to 400 cycles, so ``o_pready`` may come that much later.
+CAL_HIST can be read at any time, during and after a calibration. During a
+calibration a read waits for a free cycle of the histogram RAM. The
+increments of one booked word hold the RAM for up to 46 cycles, and those of
+the next booked word follow at once, so a read can wait for as long as booked
+words keep arriving. The offset pass holds the RAM for 17 cycles per line.
 Reset clears the histograms like a START.
 
 10. Register Map

@@ -396,4 +396,132 @@ module dmp_eoc
   // late triggers of both units, at most 22 in one cycle
   assign late_inc = matcher_late_inc + builder_late_inc;
 
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  localparam int APB_WAIT_STATES = 3;
+  localparam int HIST_READ_CYCLES = 8;
+  localparam int APB_COUNT_W = 4;
+  localparam logic [APB_COUNT_W-1:0] APB_COUNT_MAX = '1;
+  localparam logic [INJ_TIME_W-1:0] INJ_COUNT_MAX = '1;
+
+  // serializer handshake
+  a_valid_low_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_valid);
+
+  a_valid_after_reset :
+  assert property (@(posedge i_clk) i_rst_n |-> (o_valid == $past(i_rst_n)));
+
+  a_beat_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_valid && !i_ready) |=> (o_valid && $stable({o_data, o_ctrl, o_first})));
+
+  a_first_beat_after_reset :
+  assert property (@(posedge i_clk) (o_valid && !$past(o_valid)) |-> o_first);
+
+  if (BUILD == BUILD_SMALL) begin : g_beat_checks
+    a_second_beat :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_valid && i_ready && o_first) |=> (o_valid && !o_first && $stable(o_ctrl)));
+
+    a_next_word :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_valid && i_ready && !o_first) |=> o_first);
+  end else begin : g_beat_checks
+    a_one_beat :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_first);
+  end
+
+  // APB, cycles of the access phase counted out of reset
+  logic                   apb_access;
+  logic                   apb_hist_read;
+  logic [APB_COUNT_W-1:0] apb_wait_r;
+  logic [APB_COUNT_W-1:0] apb_free_r;
+
+  assign apb_access    = i_psel && i_penable;
+  assign apb_hist_read = !i_pwrite && (i_paddr[APB_ADDR_W-1:16] == 4'h1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !apb_access || o_pready) begin
+      apb_wait_r <= '0;
+      apb_free_r <= '0;
+    end else begin
+      if (apb_wait_r != APB_COUNT_MAX) apb_wait_r <= apb_wait_r + 1'b1;
+      if (!cal_stat.busy && apb_free_r != APB_COUNT_MAX) apb_free_r <= apb_free_r + 1'b1;
+    end
+  end
+
+  a_pready_in_access :
+  assert property (@(posedge i_clk) o_pready |-> apb_access);
+
+  a_pslverr_with_pready :
+  assert property (@(posedge i_clk) o_pslverr |-> o_pready);
+
+  a_apb_quiet_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !(o_pready || o_pslverr));
+
+  a_apb_min_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (apb_access && apb_wait_r < APB_COUNT_W'(APB_WAIT_STATES)) |-> !o_pready);
+
+  a_apb_wait_states :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (apb_access && !apb_hist_read) |->
+      (o_pready == (apb_wait_r == APB_COUNT_W'(APB_WAIT_STATES))));
+
+  // by the eighth cycle of the access in which no calibration runs
+  a_hist_read_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (apb_access && apb_hist_read && !cal_stat.busy &&
+     apb_free_r >= APB_COUNT_W'(HIST_READ_CYCLES - 1)) |-> o_pready);
+
+  // injection, INJ_CFG as taken by an accepted START
+  logic                  inj_last_r;
+  logic                  inj_rise;
+  logic [INJ_TIME_W-1:0] inj_high_r;
+  logic [INJ_TIME_W-1:0] inj_gap_r;
+  inj_cfg_t              inj_run_r;
+
+  assign inj_rise = o_inj && !inj_last_r;
+
+  always_ff @(posedge i_clk) begin
+    if (((inj_ctrl_valid && inj_ctrl.start) || (cal_ctrl_valid && cal_ctrl.start)) &&
+        !inj_stat.busy && !cal_stat.busy) begin
+      inj_run_r <= inj_cfg;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inj_last_r <= 1'b0;
+      inj_high_r <= '0;
+      inj_gap_r  <= '0;
+    end else begin
+      inj_last_r <= o_inj;
+      if (!o_inj) inj_high_r <= '0;
+      else if (inj_high_r != INJ_COUNT_MAX) inj_high_r <= inj_high_r + 1'b1;
+      if (inj_rise) inj_gap_r <= INJ_TIME_W'(1);
+      else if (inj_gap_r != INJ_COUNT_MAX) inj_gap_r <= inj_gap_r + 1'b1;
+    end
+  end
+
+  a_inj_low_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_inj);
+
+  a_inj_in_train :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_inj |-> inj_stat.busy);
+
+  a_inj_not_wider :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_inj |-> (inj_high_r < inj_run_r.width));
+
+  a_inj_width :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!o_inj && inj_high_r != '0) |-> (inj_high_r == inj_run_r.width));
+
+  a_inj_period :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (inj_rise && $past(inj_stat.busy)) |-> (inj_gap_r == inj_run_r.period));
+`endif
+
 endmodule
