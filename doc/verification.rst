@@ -411,3 +411,117 @@ both builds and both simulators.
    analog_scan  pixels within 5% of 90 hits    99.9%     100.000%
    integrity    words rebuilt exactly          99.99%    100.000%
    ============ ============================== ========= ========
+
+6. Gate-level Run
+=================
+
+``make gatelevel`` runs top-level tests on the synthesized netlist of the
+large build in the simulator of record. The netlist written by ``make synth``
+is reused while it is newer than the RTL, the SDC and the synthesis script,
+and is otherwise synthesized again first. The target is not part of CI. The
+tools' commands are described in the tools folder.
+
+The testbench of section 1 is used unchanged. A shell in ``dv/gl`` takes the
+place of ``dmp_eoc``, so that the testbench's BUILD parameter still binds,
+and holds the netlist, whose top is renamed ``dmp_eoc_netlist`` in the build
+folder. The standard cells run on the RVT cell models of the ASAP7 platform
+with their specify blocks off, so the run is zero-delay and checks function
+only. The SRAM macros run on their own models in ``rtl/macros``. The RTL and
+the checkers that are bound into the buffer copy unit and the trigger
+matcher are left out, because those units are absent from the flat netlist.
+The testbench reads the ports only, so nothing else is excluded.
+
+6.1 Unknown values
+------------------
+
+No random start state is given, so every register and SRAM word starts
+unknown. A monitor in the shell samples the ports just before each rising
+edge. An edge counts as in reset when the edge before it sampled ``i_rst_n``
+low. The checks are listed below, and each failure is an error.
+
+.. table:: Gate-level checks
+
+   ============================== ================================================
+   Edges                          Check
+   ============================== ================================================
+   before the first reset edge    at least one control output unknown, which
+                                  shows the run started from X
+   in reset                       ``o_valid``, ``o_pready`` and ``o_inj`` are 0
+                                  (interface datasheet, section 11)
+   after reset                    ``o_valid``, ``o_ctrl``, ``o_first``,
+                                  ``o_inj``, ``o_pready`` and ``o_pslverr`` are
+                                  0 or 1, never X or Z
+   after reset, ``o_valid`` high  ``o_data`` has no X or Z bit
+   after reset, APB read answered ``o_prdata`` has no X or Z bit
+   ============================== ================================================
+
+The datasheet states no reset value for ``o_ctrl``, ``o_first`` and
+``o_pslverr``, so unknown values of these in reset are counted but not
+failed.
+
+6.2 Tests
+---------
+
+The tests are taken from the top-level test list with their default lengths
+and are listed below. A run passes only with an exit status of 0, a ``TEST
+PASSED`` line, no error line, no scoreboard error, at least the listed number
+of records compared by the scoreboard, records from each of the four
+sectors, and a clean summary of every check of section 6.1. A crash, a
+missing netlist, a missing summary line or a run past 1,200 s fails.
+
+.. table:: Gate-level tests
+
+   ================ ===================================== ============
+   Test             Stimulus and length                   Records, min
+   ================ ===================================== ============
+   gl_target_stream stream, rated traffic on four         1,000,000
+                    sectors, 10^6 words
+   gl_target_trig   triggered, LATENCY 400, WINDOW 3,     40,000
+                    2,000 triggers at 4 MHz
+   gl_random_s1     stream, random traffic, 20,000 words  20,000
+   gl_random_s2     the same with seed 2                  20,000
+   gl_trig_latency  triggered, LATENCY and WINDOW 1 to 4  1,000
+   gl_trig_burst    triggered, 16 triggers in a row,      1,000
+                    three times
+   gl_reset         stream, two resets under traffic      1,000
+   ================ ===================================== ============
+
+6.3 Results
+-----------
+
+The results below are from one run of ``make gatelevel JOBS=2`` on a
+netlist of 214,471 cells, 43,598 registers and ten SRAM macros. Times are
+wall-clock seconds with two runs at once, and every scoreboard compared in
+exact mode.
+
+.. table:: Gate-level results
+
+   ================ ====== ========= ======= ============ ====================
+   Test             Time   Records   Headers Edges after  Records by sector
+                                             reset
+   ================ ====== ========= ======= ============ ====================
+   gl_target_stream 514    1,000,522 124,893 1,501,850    250,484 / 250,287 /
+                                                          250,162 / 249,589
+   gl_target_trig   104    48,532    6,018   249,158      12,168 / 12,168 /
+                                                          11,945 / 12,251
+   gl_random_s1     22     20,001    2,509   32,941       4,930 / 5,055 /
+                                                          4,983 / 5,033
+   gl_random_s2     18     20,036    2,500   32,867       4,947 / 5,011 /
+                                                          5,022 / 5,056
+   gl_trig_latency  10     1,170     120     7,830        287 / 301 / 299 / 283
+   gl_trig_burst    9      1,316     192     7,665        352 / 354 / 354 / 256
+   gl_reset         12     3,417     428     8,662        861 / 817 / 863 / 876
+   ================ ====== ========= ======= ============ ====================
+
+Every test passed. No control output was unknown after reset, ``o_valid``,
+``o_pready`` and ``o_inj`` were 0 in every edge in reset (17 edges a run, 53
+in gl_reset), and no output word or APB read carried an unknown bit. The
+target lines matched the RTL run of section 3. Synthesis of the large build
+took about 80 s before the tests.
+
+Two planted faults in copies of the netlist were run once. An output
+inverter of ``o_data`` replaced by a buffer failed gl_random_s1 in the
+scoreboard, and ``o_pslverr`` driven from a register without reset failed
+the unknown-value check from the first edge after reset.
+
+The small build and timed (SDF) simulation are not run at gate level.
