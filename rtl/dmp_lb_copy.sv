@@ -5,12 +5,13 @@
 module dmp_lb_copy
   import dmp_pkg::*;
 #(
-    parameter  build_e BUILD       = BUILD_LARGE,
-    parameter  int     RING_DEPTH  = build_ring_depth(BUILD),
-    localparam int     RING_ADDR_W = $clog2(RING_DEPTH),
-    localparam int     PTR_W       = RING_ADDR_W + 1,
-    localparam int     JOB_DEPTH   = 4,
-    localparam int     JOB_COUNT_W = $clog2(JOB_DEPTH + 1)
+    parameter  build_e BUILD              = BUILD_LARGE,
+    parameter  int     RING_DEPTH         = build_ring_depth(BUILD),
+    parameter  int     JOB_DEPTH          = 4,
+    parameter  int     READOUT_FIFO_DEPTH = READOUT_DEPTH,
+    localparam int     RING_ADDR_W        = $clog2(RING_DEPTH),
+    localparam int     PTR_W              = RING_ADDR_W + 1,
+    localparam int     JOB_COUNT_W        = $clog2(JOB_DEPTH + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -40,8 +41,17 @@ module dmp_lb_copy
     input  logic   i_rd_pop
 );
 
-  localparam int PENDING_W = 4;
-  localparam int RO_COUNT_W = $clog2(READOUT_DEPTH + 1);
+  localparam int PENDING_W = JOB_COUNT_W + 1;
+  localparam int RO_COUNT_W = $clog2(READOUT_FIFO_DEPTH + 1);
+
+  // The ring pointers and the start list wrap by overflow.
+  if ((RING_DEPTH < 2) || ((RING_DEPTH & (RING_DEPTH - 1)) != 0)) begin : g_bad_ring
+    $error("dmp_lb_copy: ring depth %0d is not a power of two", RING_DEPTH);
+  end
+
+  if ((JOB_DEPTH < 2) || ((JOB_DEPTH & (JOB_DEPTH - 1)) != 0)) begin : g_bad_jobs
+    $error("dmp_lb_copy: job depth %0d is not a power of two", JOB_DEPTH);
+  end
 
   typedef logic [PTR_W-1:0] ptr_t;
   typedef logic [COUNT_W-1:0] count_t;
@@ -100,7 +110,7 @@ module dmp_lb_copy
   // ---------------------------------------------------------------------------
   // reads take the cycles that the write queue leaves
   assign copy_issue = copy_active_r && i_ring_idle &&
-                      (32'(ro_count) + 32'(copy_data_r) < READOUT_DEPTH);
+                      (32'(ro_count) + 32'(copy_data_r) < READOUT_FIFO_DEPTH);
   assign copy_last = copy_issue && (copy_left_r == count_t'(1));
   assign job_pop = !job_empty && (!copy_active_r || copy_last);
 
@@ -245,7 +255,7 @@ module dmp_lb_copy
   // ---------------------------------------------------------------------------
   dmp_fifo #(
       .WIDTH(ENTRY_W),
-      .DEPTH(READOUT_DEPTH)
+      .DEPTH(READOUT_FIFO_DEPTH)
   ) u_readout_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
