@@ -5,15 +5,18 @@
 EQCHECK        := eqcheck
 EQ_BUDGET      ?= 1800
 EQ_THREADS     ?= 2
+EQ_FAULT       ?=
 
 # -----------------------------------------------------------------------------
 # Proof runs
 # -----------------------------------------------------------------------------
 # Each spec is name:top:build_enum:file_list:netlist:stages. The reference is
 # written from the RTL with the same libraries as synthesis, so the macros
-# stay cells and are compared at their pins. $(call eqcheck_run,out_dir,specs)
+# stay cells and are compared at their pins. With EQ_FAULT set, a copy of each
+# netlist with one output port inverted must then be found to differ.
+# $(call eqcheck_run,out_dir,specs)
 eqcheck_run = python3 tools/eqcheck_run.py --out $(1) --summary $(1)/summary.txt \
-	--gatesyn $(SYNTH) --eqcheck $(EQCHECK) --budget $(EQ_BUDGET) --threads $(EQ_THREADS) \
+	--gatesyn $(SYNTH) --eqcheck $(EQCHECK) --budget $(EQ_BUDGET) --threads $(EQ_THREADS) $(if $(EQ_FAULT),--fault) \
 	$(addprefix --lib ,$(SYNTH_LIBS) $(SYNTH_MACROS)) $(foreach spec,$(2),--run '$(spec)')
 
 # -----------------------------------------------------------------------------
@@ -31,7 +34,7 @@ eq_synth_enum  = $(if $(filter any,$(call eq_synth_build,$(1))),-,$(BUILD_ENUM_$
 eq_synth_list  = $(RTL_LIST_$(if $(filter any,$(call eq_synth_build,$(1))),large,$(call eq_synth_build,$(1))))
 eq_synth_spec  = $(1):$(call eq_synth_field,$(1),2):$(call eq_synth_enum,$(1)):$(call eq_synth_list,$(1)):$(EQ_SYNTH_DIR)/$(1)/synth/$(call eq_synth_field,$(1),2).v:$(EQ_SYNTH_DIR)/$(1)/synth/stages
 
-.PHONY: eqcheck-synth
+.PHONY: eqcheck-synth eqcheck-synth-one
 
 eqcheck-synth: filelists
 	@set -e; for run in $(EQ_SYNTH_RUNS); do \

@@ -39,6 +39,8 @@ def parse_args():
     parser.add_argument("--gatesyn", default="gatesyn")
     parser.add_argument("--eqcheck", default="eqcheck")
     parser.add_argument("--summary", help="table of results")
+    parser.add_argument("--fault", action="store_true",
+                        help="also check a copy with one output inverted, which must differ")
     return parser.parse_args()
 
 
@@ -113,17 +115,41 @@ def copy_netlist(source, target, top):
 
 
 # -----------------------------------------------------------------------------
+# Planted fault
+# -----------------------------------------------------------------------------
+# The first buffer or inverter that drives an output port becomes its
+# complement, so that port differs from the reference for every input.
+DRIVER = re.compile(r"\b(BUF|INV)x\w+?(_ASAP7_75t_[RLS])(\s+\S+\s*\(\s*\.A\([^)]*\),\s*\.Y\(\s*(\w+))")
+COMPLEMENT = {"BUF": "INVx2", "INV": "BUFx2"}
+
+
+def plant_fault(source, target):
+    with open(source) as netlist:
+        text = netlist.read()
+    outputs = set()
+    for declaration in re.finditer(r"^\s*output\s+(?:\[[^]]*\]\s*)?(\w+)\s*;", text, re.M):
+        outputs.add(declaration.group(1))
+    for match in DRIVER.finditer(text):
+        if match.group(4) in outputs:
+            cell = COMPLEMENT[match.group(1)] + match.group(2)
+            with open(target, "w") as netlist:
+                netlist.write(text[:match.start()] + cell + match.group(3) + text[match.end():])
+            return match.group(0).split()[1] + " now " + cell
+    raise RunError("no buffer or inverter drives an output port")
+
+
+# -----------------------------------------------------------------------------
 # Job
 # -----------------------------------------------------------------------------
 def quoted(items):
     return "[" + ", ".join("'" + item + "'" for item in items) + "]"
 
 
-def write_job(args, run, work_dir, x_findings):
+def write_job(args, run, work_dir, x_findings, name="job", netlist="in/net.v"):
     lines = [
         "input_paths:",
         "  - ['in/ref.v', 'in/ref.v.boxes']",
-        "  - ['in/net.v', 'in/ref.v.boxes']",
+        f"  - ['{netlist}', 'in/ref.v.boxes']",
         f"verilog_design1_top: '{run['top']}'",
         f"verilog_design2_top: '{run['top']}'",
         "liberty_files: " + quoted(args.lib),
@@ -131,14 +157,14 @@ def write_job(args, run, work_dir, x_findings):
         "golden_x: " + ("dont_care" if x_findings else "free"),
         "coarse_cells: true",
         "clock: " + quoted([args.clock]),
-        "report_json: 'report.json'",
-        "log_file: 'eqcheck.log'",
+        f"report_json: '{name}.json'",
+        f"log_file: '{name}.log'",
         f"budget_wall_s: {args.budget}",
         f"threads: {args.threads}",
     ]
     if run["stages"]:
         lines.append("hints: ['in/stages']")
-    with open(os.path.join(work_dir, "job.yaml"), "w") as job:
+    with open(os.path.join(work_dir, name + ".yaml"), "w") as job:
         job.write("\n".join(lines) + "\n")
 
 
@@ -162,8 +188,7 @@ def prove(args, spec):
     os.makedirs(in_dir)
 
     result = {"run": run["name"], "top": run["top"], "result": "FAIL", "exit": "-",
-              "seconds": 0, "detail": ""}
-    start = time.monotonic()
+              "fault": "-", "seconds": 0, "detail": ""}
     with open(os.path.join(work_dir, "run.log"), "w") as log:
         try:
             if not run["top"]:
@@ -182,31 +207,45 @@ def prove(args, spec):
             log.write(f"netlist {netlists[0]}\n")
             log.write(f"supply ports taken out {supply}\n")
             log.write(f"x findings {x_findings}\n")
-            log.flush()
-
-            command = [args.eqcheck, "--config", "job.yaml"]
-            log.write("$ " + " ".join(command) + "\n")
-            log.flush()
-            try:
-                status = subprocess.run(command, cwd=work_dir, stdout=log,
-                                        stderr=subprocess.STDOUT, env=tool_env(),
-                                        timeout=args.budget + 300).returncode
-            except subprocess.TimeoutExpired:
-                raise RunError("killed past the budget")
+            began = time.monotonic()
+            status, result["detail"] = check(args, work_dir, "job", log)
             result["exit"] = status
-            result["detail"] = verdict(work_dir, status)
-            if status == 0 and result["detail"].startswith("EQUIVALENT"):
+            result["seconds"] = round(time.monotonic() - began)
+            passed = status == 0 and result["detail"].startswith("EQUIVALENT")
+
+            # A planted fault has to be found, or the pass above is not taken.
+            if args.fault and passed:
+                planted = plant_fault(os.path.join(in_dir, "net.v"), os.path.join(in_dir, "fault.v"))
+                log.write(f"planted fault: {planted}\n")
+                write_job(args, run, work_dir, x_findings, "fault", "in/fault.v")
+                fault_status, fault_detail = check(args, work_dir, "fault", log)
+                result["fault"] = f"exit {fault_status}"
+                if fault_status != 1 or not fault_detail.startswith("NOT-EQUIVALENT"):
+                    passed = False
+                    result["detail"] = f"planted fault ({planted}) not found: {fault_detail}"
+            if passed:
                 result["result"] = "PASS"
         except RunError as error:
             result["detail"] = str(error)
             log.write(f"error: {error}\n")
-    result["seconds"] = round(time.monotonic() - start)
     return result
 
 
-def verdict(work_dir, status):
+def check(args, work_dir, name, log):
+    command = [args.eqcheck, "--config", name + ".yaml"]
+    log.write("$ " + " ".join(command) + "\n")
+    log.flush()
     try:
-        with open(os.path.join(work_dir, "report.json")) as report_file:
+        status = subprocess.run(command, cwd=work_dir, stdout=log, stderr=subprocess.STDOUT,
+                                env=tool_env(), timeout=args.budget + 300).returncode
+    except subprocess.TimeoutExpired:
+        raise RunError(f"{name}: killed past the budget")
+    return status, verdict(work_dir, name, status)
+
+
+def verdict(work_dir, name, status):
+    try:
+        with open(os.path.join(work_dir, name + ".json")) as report_file:
             report = json.load(report_file)
     except (OSError, ValueError):
         return "no report"
@@ -234,11 +273,11 @@ def main():
         print(f"  {row['result']} exit {row['exit']} in {row['seconds']} s: {row['detail'][:200]}",
               flush=True)
 
-    header = f"{'run':<16} {'top':<22} {'result':<6} {'exit':>4} {'seconds':>7}"
+    header = f"{'run':<16} {'top':<22} {'result':<6} {'exit':>4} {'fault':>6} {'seconds':>7}"
     lines = [header]
     for row in results:
         lines.append(f"{row['run']:<16} {row['top']:<22} {row['result']:<6} "
-                     f"{row['exit']!s:>4} {row['seconds']:>7}")
+                     f"{row['exit']!s:>4} {row['fault']:>6} {row['seconds']:>7}")
     passed = sum(row["result"] == "PASS" for row in results)
     lines.append(f"{passed} passed, {len(results) - passed} failed")
     print("\n".join(lines))
