@@ -170,7 +170,11 @@ PNR_TABLE  := regfile:dmp_regfile:large \
               builder:dmp_event_builder:large \
               builder_small:dmp_event_builder:small \
               inj_cal:dmp_inj_cal:large \
-              inj_cal_small:dmp_inj_cal:small
+              inj_cal_small:dmp_inj_cal:small \
+              timebase:dmp_timebase:large \
+              timebase_small:dmp_timebase:small \
+              xing_table:dmp_slot_store:large \
+              xing_table_small:dmp_slot_store:small
 PNR_RUNS   ?= $(foreach entry,$(PNR_TABLE),$(word 1,$(subst :, ,$(entry))))
 
 pnr_field   = $(word $(2),$(subst :, ,$(filter $(1):%,$(PNR_TABLE))))

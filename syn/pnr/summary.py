@@ -108,6 +108,7 @@ def summarize(pnr_dir, run):
 
     if values:
         row["cells"] = values.get("cells", "?")
+        row["macros"] = values.get("macros", "?")
         row["area"] = values.get("area_um2", "?")
         for corner in CORNERS:
             for side in ("setup", "hold"):
@@ -144,7 +145,7 @@ def main():
         return 2
     pnr_dir = Path(sys.argv[1])
     columns = [
-        ("run", 14), ("synth", 7), ("cells", 7), ("area", 9),
+        ("run", 16), ("synth", 7), ("cells", 7), ("macros", 6), ("area", 9),
         ("setup_slack_WC", 9), ("hold_slack_WC", 9), ("setup_slack_BC", 9), ("hold_slack_BC", 9),
         ("reset_setup_slack_WC", 9), ("reset_hold_slack_BC", 9), ("drc", 5), ("unrouted", 8),
         ("minutes", 7),
