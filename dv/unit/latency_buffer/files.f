@@ -11,4 +11,5 @@ rtl/macros/fakeram7_2048x39.sv
 rtl/macros/fakeram7_128x64.sv
 rtl/macros/fakeram_512x8.sv
 dv/formal/dmp_fv_lb_copy_checks.sv
+dv/formal/dmp_fv_latency_buffer_checks.sv
 dv/unit/latency_buffer/tb_latency_buffer.sv
