@@ -5,9 +5,11 @@
 module dmp_fv_lb_copy
   import dmp_pkg::*;
 #(
-    localparam build_e BUILD      = BUILD_SMALL,
-    localparam int     RING_DEPTH = build_ring_depth(BUILD),
-    localparam int     PTR_W      = $clog2(RING_DEPTH) + 1
+    localparam build_e BUILD              = BUILD_SMALL,
+    localparam int     RING_DEPTH         = 8,
+    localparam int     JOB_DEPTH          = 4,
+    localparam int     READOUT_FIFO_DEPTH = 4,
+    localparam int     PTR_W              = $clog2(RING_DEPTH) + 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -19,7 +21,7 @@ module dmp_fv_lb_copy
     input logic [  PTR_W-1:0] i_start,
     input logic [COUNT_W-1:0] i_count,
 
-    // closed records and evictions
+    // closed records and claims
     input logic [PTR_W-1:0] i_wr_end,
     input logic             i_evict,
     input logic [PTR_W-1:0] i_evict_end,
@@ -30,11 +32,16 @@ module dmp_fv_lb_copy
     input logic   i_rd_pop
 );
 
-  localparam int JOB_DEPTH = 4;
+  localparam int RING_ADDR_W = $clog2(RING_DEPTH);
   localparam int JOB_COUNT_W = $clog2(JOB_DEPTH + 1);
-  localparam int PENDING_W = 4;
+  localparam int PENDING_W = JOB_COUNT_W + 1;
+  localparam int QUEUE_DEPTH = 2 ** $clog2(JOB_DEPTH + 1);
+  localparam int QUEUE_W = $clog2(QUEUE_DEPTH);
 
   typedef logic [PTR_W-1:0] ptr_t;
+  typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [$clog2(JOB_DEPTH)-1:0] slot_t;
+  typedef logic [QUEUE_W-1:0] queue_ptr_t;
 
   function automatic logic ptr_le(ptr_t a, ptr_t b);
     ptr_t diff;
@@ -96,9 +103,8 @@ module dmp_fv_lb_copy
   a_env_job_count :
   assume property (@(posedge i_clk) i_count != '0);
 
-  // Records of a job are closed and not yet claimed when its lookup is
-  // issued, because lookups below the live crossing are answered without a
-  // job. Ring order is taken as the distance from the free pointer.
+  // Records of a job are closed and not yet claimed when its lookup ends,
+  // because lookups below the live crossing are answered without a job.
   a_env_job_records :
   assume property (@(posedge i_clk) !job_push || ((span(
       claim_r
@@ -117,8 +123,10 @@ module dmp_fv_lb_copy
   // ===========================================================================
   // Claims and closed records
   // ===========================================================================
-  // The claim moves to the end of every freeing job and of every eviction.
-  // The closed records never run more than a ring ahead of the free pointer.
+  // A freeing job claims up to its end. Any other lookup result, an eviction
+  // or an empty request, may move the claim forward within the closed
+  // records. The closed records never run more than a ring ahead of the free
+  // pointer, because the buffer drops records that find the ring full.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       claim_r  <= '0;
@@ -126,7 +134,7 @@ module dmp_fv_lb_copy
     end else begin
       wr_end_r <= i_wr_end;
       if (job_push && !keep_r[1]) claim_r <= job_end;
-      else if (i_evict && !issue_r[1]) claim_r <= i_evict_end;
+      else if (i_evict && !job_push) claim_r <= i_evict_end;
     end
   end
 
@@ -157,7 +165,10 @@ module dmp_fv_lb_copy
   // Design
   // ===========================================================================
   dmp_lb_copy #(
-      .BUILD(BUILD)
+      .BUILD             (BUILD),
+      .RING_DEPTH        (RING_DEPTH),
+      .JOB_DEPTH         (JOB_DEPTH),
+      .READOUT_FIFO_DEPTH(READOUT_FIFO_DEPTH)
   ) u_dut (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -182,34 +193,6 @@ module dmp_fv_lb_copy
   // ===========================================================================
   // Properties
   // ===========================================================================
-  ptr_t free_prev_r;
-  logic run_r;
-
-  always_ff @(posedge i_clk) begin
-    free_prev_r <= free_ptr;
-    run_r       <= i_rst_n;
-  end
-
-  // free pointer moves forward and never passes the claim
-  a_formal_free_forward :
-  assert property (@(posedge i_clk) !i_rst_n || !run_r || ptr_le(free_prev_r, free_ptr));
-
-  a_formal_free_claim :
-  assert property (@(posedge i_clk) !i_rst_n || ptr_le(free_ptr, claim_r));
-
-  // nor a record that a queued or active copy still reads
-  a_formal_free_copy :
-  assert property (@(posedge i_clk) !i_rst_n || !u_dut.copy_active_r || ptr_le(
-      free_ptr, u_dut.copy_addr_r
-  ));
-
-  for (genvar j = 0; j < JOB_DEPTH; j++) begin : g_job_start
-    a_formal_free_job :
-    assert property (@(posedge i_clk) !i_rst_n || !u_dut.start_valid_r[j] || ptr_le(
-        free_ptr, u_dut.start_r[j]
-    ));
-  end
-
   // every ring read is of a closed record that is not freed
   a_formal_copy_closed :
   assert property (@(posedge i_clk) !i_rst_n || !ring_read || (ptr_le(
@@ -218,9 +201,12 @@ module dmp_fv_lb_copy
       ring_ptr + ptr_t'(1), wr_end_r
   )));
 
-  // readout FIFO and pending count
+  // readout FIFO, job FIFO and pending count, as the unit asserts them
   a_formal_readout_no_overflow :
   assert property (@(posedge i_clk) !i_rst_n || !u_dut.copy_data_r || !u_dut.ro_full);
+
+  a_formal_job_no_overflow :
+  assert property (@(posedge i_clk) !i_rst_n || !job_push || !u_dut.job_full);
 
   a_formal_pending_covers_copy :
   assert property (@(posedge i_clk) !i_rst_n || !(u_dut.copy_active_r || !u_dut.job_empty) ||
@@ -234,27 +220,29 @@ module dmp_fv_lb_copy
       u_dut.copy_last
   )) <= u_dut.pending_r));
 
-  a_formal_job_no_overflow :
-  assert property (@(posedge i_clk) !i_rst_n || !job_push || !u_dut.job_full);
-
   // ===========================================================================
   // Inductive invariants
   // ===========================================================================
-  typedef logic [$clog2(JOB_DEPTH)-1:0] slot_t;
-
   // job FIFO word, as packed by the copy
   typedef struct packed {
-    ptr_t               start;
-    logic [COUNT_W-1:0] count;
-    logic               free;
+    ptr_t   start;
+    count_t count;
+    logic   free;
   } job_t;
 
-  ptr_t copy_end;
+  ptr_t       copy_end;
+  logic       read_first;
+  queue_ptr_t queue_head;
 
-  assign copy_end = u_dut.copy_addr_r + ptr_t'(u_dut.copy_left_r);
+  assign copy_end   = u_dut.copy_addr_r + ptr_t'(u_dut.copy_left_r);
+  assign read_first = u_dut.u_fv_checks.read_first;
+  assign queue_head = u_dut.u_fv_checks.queue_head_r;
 
   a_formal_claim_closed :
   assert property (@(posedge i_clk) !i_rst_n || (span(claim_r) <= span(wr_end_r)));
+
+  a_formal_closed_ring :
+  assert property (@(posedge i_clk) !i_rst_n || (span(wr_end_r) <= ptr_t'(RING_DEPTH)));
 
   a_formal_pending_count :
   assert property (@(posedge i_clk) !i_rst_n || (32'(u_dut.pending_r) == 32'(issue_r[0]) +
@@ -263,6 +251,10 @@ module dmp_fv_lb_copy
   a_formal_job_room :
   assert property (@(posedge i_clk) !i_rst_n || ((32'(job_count) + 32'(issue_r[0]) +
                    32'(issue_r[1])) <= JOB_DEPTH));
+
+  a_formal_readout_room :
+  assert property (@(posedge i_clk) !i_rst_n || ((32'(u_dut.ro_count) + 32'(u_dut.copy_data_r)) <=
+                   READOUT_FIFO_DEPTH));
 
   a_formal_copy_records :
   assert property (@(posedge i_clk) !i_rst_n || !u_dut.copy_active_r ||
@@ -279,6 +271,16 @@ module dmp_fv_lb_copy
   ) <= span(
       claim_r
   )))));
+
+  a_formal_copy_queue :
+  assert property (@(posedge i_clk) !i_rst_n || !u_dut.copy_active_r || (read_first ?
+                   ((u_dut.u_fv_checks.queue_start_r[queue_head] == u_dut.copy_addr_r) &&
+                    (u_dut.u_fv_checks.queue_count_r[queue_head] == u_dut.copy_left_r)) :
+                   (u_dut.u_fv_checks.read_left_r == u_dut.copy_left_r)));
+
+  a_formal_copy_idle :
+  assert property (@(posedge i_clk) !i_rst_n || u_dut.copy_active_r || (read_first &&
+                   (u_dut.u_fv_checks.queue_used_r == (QUEUE_W + 1)'(job_count))));
 
   a_formal_job_pointers :
   assert property (@(posedge i_clk) !i_rst_n || ((u_dut.start_wr_r == u_dut.u_job_fifo.wr_ptr_r) &&
@@ -320,6 +322,17 @@ module dmp_fv_lb_copy
         claim_r
     )))));
 
+    // the reference queue holds the same job at the same age
+    queue_ptr_t queue_slot;
+
+    assign queue_slot = queue_head + queue_ptr_t'(u_dut.copy_active_r && read_first) +
+        queue_ptr_t'(job_age);
+
+    a_formal_job_queue :
+    assert property (@(posedge i_clk) !i_rst_n || !u_dut.start_valid_r[j] ||
+                     ((u_dut.u_fv_checks.queue_start_r[queue_slot] == job_start) &&
+                      (u_dut.u_fv_checks.queue_count_r[queue_slot] == job.count)));
+
     // a freeing copy ends before every younger job starts
     a_formal_copy_before_job :
     assert property (@(posedge i_clk) !i_rst_n || !u_dut.start_valid_r[j] ||
@@ -358,6 +371,73 @@ module dmp_fv_lb_copy
 
   a_formal_free_limit :
   assert property (@(posedge i_clk) !i_rst_n || (u_dut.free_limit == free_limit_ref));
+
+  // ===========================================================================
+  // Cover
+  // ===========================================================================
+  // The free pointer has wrapped when its top bit turns over.
+  logic       run_r;
+  logic       free_top_r;
+  logic [1:0] free_wraps_r;
+  logic       free_wrap;
+  logic       ring_full;
+  logic       copy_freed_r;
+
+  assign free_wrap = run_r && (free_ptr[RING_ADDR_W] != free_top_r);
+  assign ring_full = (span(wr_end_r) == ptr_t'(RING_DEPTH));
+
+  always_ff @(posedge i_clk) begin
+    run_r        <= i_rst_n;
+    free_top_r   <= free_ptr[RING_ADDR_W];
+    copy_freed_r <= u_dut.copy_issue && u_dut.copy_free_r;
+    if (!i_rst_n) free_wraps_r <= '0;
+    else if (free_wrap && (free_wraps_r != '1)) free_wraps_r <= free_wraps_r + 2'd1;
+  end
+
+  c_ring_full :
+  cover property (@(posedge i_clk) i_rst_n && ring_full);
+
+  c_two_wraps :
+  cover property (@(posedge i_clk) i_rst_n && (free_wraps_r >= 2'd2));
+
+  c_full_after_wraps :
+  cover property (@(posedge i_clk) i_rst_n && ring_full && (free_wraps_r >= 2'd2));
+
+  c_copy_done :
+  cover property (@(posedge i_clk) i_rst_n && u_dut.copy_last);
+
+  c_copy_across_wrap :
+  cover property (@(posedge i_clk) i_rst_n && ring_read && (ring_ptr[RING_ADDR_W-1:0] == '1) &&
+                  (u_dut.copy_left_r > count_t'(1)));
+
+  c_free_past_wrap :
+  cover property (@(posedge i_clk) i_rst_n && free_wrap && (free_ptr[RING_ADDR_W-1:0] != '0));
+
+  c_copy_frees_across_wrap :
+  cover property (@(posedge i_clk) i_rst_n && free_wrap && copy_freed_r);
+
+  c_job_full :
+  cover property (@(posedge i_clk) i_rst_n && u_dut.job_full);
+
+  c_job_full_wrapped :
+  cover property (@(posedge i_clk) i_rst_n && u_dut.job_full && ring_full &&
+                  (free_wraps_r >= 2'd2));
+
+  // the free pointer waits below the claim for each kind of pending copy
+  c_free_held_by_copy :
+  cover property (@(posedge i_clk) i_rst_n && u_dut.copy_active_r &&
+                  (u_dut.copy_addr_r == free_ptr) && (claim_r != free_ptr));
+
+  c_free_held_by_job :
+  cover property (@(posedge i_clk) i_rst_n && (u_dut.start_valid_r != '0) &&
+                  !u_dut.copy_active_r && (u_dut.free_limit != claim_r));
+
+  c_free_held_by_lookup :
+  cover property (@(posedge i_clk) i_rst_n && (u_dut.lookups != '0) &&
+                  (u_dut.free_limit != free_ptr));
+
+  c_readout_full :
+  cover property (@(posedge i_clk) i_rst_n && u_dut.ro_full);
 
   logic unused_outputs;
   assign unused_outputs = ^{rd};
