@@ -117,6 +117,9 @@ module dmp_fv_lb_copy_checks
   a_free_claim :
   assert property (@(posedge i_clk) !i_rst_n || ptr_le(o_free_ptr, i_claim_end));
 
+  a_free_push :
+  assert property (@(posedge i_clk) !i_rst_n || !i_job_push || ptr_le(o_free_ptr, i_job_start));
+
   a_free_copy :
   assert property (@(posedge i_clk) !i_rst_n || read_first || ptr_le(o_free_ptr, read_next_r));
 
