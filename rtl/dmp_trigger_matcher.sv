@@ -6,6 +6,10 @@ module dmp_trigger_matcher
   import dmp_pkg::*;
 #(
     parameter build_e BUILD = BUILD_LARGE,
+    parameter int QUEUE_DEPTH = TRIG_QUEUE_DEPTH,
+    parameter int ACTIVE_DEPTH = 8,
+    parameter int INDEX_DEPTH = build_index_depth(BUILD),
+    parameter int MAX_LATENCY = build_max_latency(BUILD),
     localparam int NUM_SECTORS = build_sectors(BUILD)
 ) (
     input logic i_clk,
@@ -35,17 +39,16 @@ module dmp_trigger_matcher
 );
 
   localparam logic SMALL = (BUILD == BUILD_SMALL);
-  localparam int QUEUE_PTR_W = $clog2(TRIG_QUEUE_DEPTH);
-  localparam int QUEUE_COUNT_W = $clog2(TRIG_QUEUE_DEPTH + 1);
-  localparam int ACTIVE_DEPTH = 8;
+  localparam int QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
+  localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int ACTIVE_PTR_W = $clog2(ACTIVE_DEPTH);
   localparam int ACTIVE_COUNT_W = $clog2(ACTIVE_DEPTH + 1);
   localparam int INDEX_WORD_W = SLOT_W - SLOT_SUB_W;
-  localparam int INDEX_DEPTH = build_index_depth(BUILD);
-  localparam int HOLD_LEAVES = 32;
-  localparam int HOLD_LEVELS = 5;
+  localparam int INDEX_WORDS = INDEX_DEPTH / SLOTS_PER_WORD;
+  localparam int HOLD_LEVELS = $clog2(QUEUE_DEPTH + ACTIVE_DEPTH);
+  localparam int HOLD_LEAVES = 2 ** HOLD_LEVELS;
   localparam int PIPE_STAGES = 4;
-  localparam int RECENT_COUNT_W = 4;
+  localparam int RECENT_COUNT_W = $clog2(PIPE_STAGES + 1 + HOLD_LEVELS);
 
   // 205 / 1024 rounds down to exactly 1/5 for every latency below 1024
   localparam int FIFTH_MUL = 205;
@@ -270,6 +273,9 @@ module dmp_trigger_matcher
       first_xing.seq  = sub_r.first_seq;
       first_xing.slot = {word_diff[INDEX_WORD_W-1:0], first_sub};
       first_xing.wrap = sub_r.xing.wrap ^ word_diff[INDEX_WORD_W];
+      if (word_diff[INDEX_WORD_W]) begin
+        first_xing.slot[SLOT_W-1:SLOT_SUB_W] = word_diff[INDEX_WORD_W-1:0] + word_t'(INDEX_WORDS);
+      end
     end
   end
 
@@ -289,20 +295,20 @@ module dmp_trigger_matcher
   // ===========================================================================
   // Trigger queue
   // ===========================================================================
-  queue_entry_t [TRIG_QUEUE_DEPTH-1:0] queue_r;
-  logic         [TRIG_QUEUE_DEPTH-1:0] queue_valid_r;
-  logic         [TRIG_QUEUE_DEPTH-1:0] queue_gone_r;
-  logic         [     QUEUE_PTR_W-1:0] head_r;
-  logic         [     QUEUE_PTR_W-1:0] tail_r;
-  logic         [   QUEUE_COUNT_W-1:0] count_r;
+  queue_entry_t [  QUEUE_DEPTH-1:0] queue_r;
+  logic         [  QUEUE_DEPTH-1:0] queue_valid_r;
+  logic         [  QUEUE_DEPTH-1:0] queue_gone_r;
+  logic         [  QUEUE_PTR_W-1:0] head_r;
+  logic         [  QUEUE_PTR_W-1:0] tail_r;
+  logic         [QUEUE_COUNT_W-1:0] count_r;
 
-  queue_entry_t                        head;
-  logic                                head_gone;
-  logic                                head_closed;
-  logic                                active_full;
-  logic                                release_job;
+  queue_entry_t                     head;
+  logic                             head_gone;
+  logic                             head_closed;
+  logic                             active_full;
+  logic                             release_job;
 
-  assign queue_full  = (count_r == QUEUE_COUNT_W'(TRIG_QUEUE_DEPTH));
+  assign queue_full  = (count_r == QUEUE_COUNT_W'(QUEUE_DEPTH));
   assign push        = pipe_valid_r[PIPE_STAGES-1] && !queue_full && !flush;
   assign lost        = pipe_valid_r[PIPE_STAGES-1] && queue_full && !flush;
 
@@ -350,12 +356,13 @@ module dmp_trigger_matcher
   // ===========================================================================
   // Window start checks
   // ===========================================================================
-  // Sixteen comparators serve both sets: the queue on even cycles and the
-  // active list on odd ones. A window start found gone stays gone, so an
-  // entry waiting through a wrap of the sequence never matches new crossings.
-  logic                        check_active_r;
-  seq_t [TRIG_QUEUE_DEPTH-1:0] check_seq;
-  logic [TRIG_QUEUE_DEPTH-1:0] check_gone;
+  // One comparator per queue entry serves both sets: the queue on even
+  // cycles and the active list on odd ones. A window start found gone stays
+  // gone, so an entry waiting through a wrap of the sequence never matches
+  // new crossings.
+  logic                   check_active_r;
+  seq_t [QUEUE_DEPTH-1:0] check_seq;
+  logic [QUEUE_DEPTH-1:0] check_gone;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) check_active_r <= 1'b0;
@@ -363,7 +370,7 @@ module dmp_trigger_matcher
   end
 
   always_comb begin
-    for (int i = 0; i < TRIG_QUEUE_DEPTH; i++) begin
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
       check_seq[i] = queue_r[i].first.seq;
       if (check_active_r && (i < ACTIVE_DEPTH)) check_seq[i] = active_seq_r[i];
       check_gone[i] = !seq_ge(check_seq[i], live_max_r);
@@ -430,25 +437,25 @@ module dmp_trigger_matcher
   // Hold
   // ===========================================================================
   // Minimum over every window start still needed, one tree level per cycle.
-  // A new trigger enters the tree ten cycles after it is sampled at most,
-  // while its window start cannot be freed before its own crossing has left
-  // the capture pipeline, which takes longer.
+  // A new trigger enters the tree ten cycles after it is sampled at most (five
+  // levels), while its window start cannot be freed before its own crossing
+  // has left the capture pipeline, which takes longer.
   hold_t [HOLD_LEAVES-1:0] leaves;
   hold_t [HOLD_LEAVES-1:1] tree_r;
 
   always_comb begin
     leaves = '0;
-    for (int i = 0; i < TRIG_QUEUE_DEPTH; i++) begin
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
       leaves[i].valid = queue_valid_r[i] && !queue_gone_r[i];
       leaves[i].seq   = queue_r[i].first.seq;
     end
     for (int i = 0; i < ACTIVE_DEPTH; i++) begin
-      leaves[TRIG_QUEUE_DEPTH+i].valid = active_valid_r[i] && active_need_r[i];
-      leaves[TRIG_QUEUE_DEPTH+i].seq   = active_seq_r[i];
+      leaves[QUEUE_DEPTH+i].valid = active_valid_r[i] && active_need_r[i];
+      leaves[QUEUE_DEPTH+i].seq   = active_seq_r[i];
     end
   end
 
-  // node n has children 2n and 2n + 1, leaves sit at 32 to 63
+  // node n has children 2n and 2n + 1, leaves sit at HOLD_LEAVES and up
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int n = 1; n < HOLD_LEAVES; n++) tree_r[n].valid <= 1'b0;
@@ -463,7 +470,8 @@ module dmp_trigger_matcher
   end
 
   // The tree lags, so the window start of every trigger sampled in the last
-  // 16 to 32 cycles is also kept in two registers that take turns. A
+  // one or two periods of the recent counter (16 to 32 cycles in the shipped
+  // sizes) is also kept in two registers that take turns. A
   // trigger is then held from the second cycle after it was sampled, before
   // a TRG_CFG write made in its cycle can shorten the freeing rule of the
   // buffers.
@@ -529,60 +537,72 @@ module dmp_trigger_matcher
   // ===========================================================================
   // Assertions
   // ===========================================================================
-`ifndef SYNTHESIS
-  localparam int HOLD_LAG = HOLD_LEVELS + 1;
-  localparam int AGE_W = 3;
+  // sizes the logic relies on
+  if ((QUEUE_DEPTH != 2 ** QUEUE_PTR_W) || (ACTIVE_DEPTH != 2 ** ACTIVE_PTR_W) ||
+      (ACTIVE_DEPTH > QUEUE_DEPTH)) begin : g_depth_error
+    $error(
+        "dmp_trigger_matcher: depths %0d and %0d do not share the comparators",
+        QUEUE_DEPTH,
+        ACTIVE_DEPTH
+    );
+  end
 
+  if ((MAX_LATENCY < 1) || (MAX_LATENCY >= INDEX_DEPTH) ||
+      (MAX_LATENCY >= 2 ** FIFTH_SHIFT)) begin : g_latency_error
+    $error("dmp_trigger_matcher: latency %0d needs more than one borrow", MAX_LATENCY);
+  end
+
+  if (!SMALL && ((INDEX_DEPTH % SLOTS_PER_WORD != 0) ||
+                 (INDEX_WORDS > 2 ** INDEX_WORD_W))) begin : g_index_error
+    $error("dmp_trigger_matcher: index of %0d does not pack five to a word", INDEX_DEPTH);
+  end
+
+`ifndef SYNTHESIS
   // linear slot number, for checking the borrow arithmetic
   function automatic int slot_linear(slot_t slot);
     if (SMALL) return int'(slot);
     return int'(slot[SLOT_W-1:SLOT_SUB_W]) * SLOTS_PER_WORD + int'(slot[SLOT_SUB_W-1:0]);
   endfunction
 
-  // arrival order and age of every entry
-  seq_t     [TRIG_QUEUE_DEPTH-1:0]            queue_trig_seq_r;
-  logic     [TRIG_QUEUE_DEPTH-1:0][AGE_W-1:0] queue_age_r;
-  logic     [    ACTIVE_DEPTH-1:0][AGE_W-1:0] active_age_r;
-  seq_t                                       released_seq_r;
-  logic                                       released_any_r;
-  xing_t                                      entry_xing_r;
-  latency_t                                   entry_latency_r;
-  int                                         window_end;
+  // Every push takes the next arrival number, and every release must carry
+  // the number after the previous one. The numbers are compared for
+  // equality, so they never alias however long the run, and one bit above
+  // the queue pointer keeps a stale entry from matching.
+  localparam int ARRIVAL_W = QUEUE_PTR_W + 1;
+
+  typedef logic [ARRIVAL_W-1:0] arrival_t;
+
+  arrival_t [QUEUE_DEPTH-1:0] queue_arrival_r;
+  arrival_t                   push_number_r;
+  arrival_t                   release_number_r;
+  xing_t                      entry_xing_r;
+  latency_t                   entry_latency_r;
+  int                         window_end;
 
   always_ff @(posedge i_clk) begin
     entry_xing_r    <= sub_r.xing;
     entry_latency_r <= sub_r.latency;
-    if (push) queue_trig_seq_r[tail_r] <= entry_xing_r.seq;
+    if (push) queue_arrival_r[tail_r] <= push_number_r;
   end
 
   assign window_end = slot_linear(entry_r.first.slot) + int'(entry_latency_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      queue_age_r    <= '0;
-      active_age_r   <= '0;
-      released_any_r <= 1'b0;
-      released_seq_r <= '0;
+      push_number_r    <= '0;
+      release_number_r <= '0;
     end else begin
-      for (int i = 0; i < TRIG_QUEUE_DEPTH; i++) begin
-        if (queue_age_r[i] != '1) queue_age_r[i] <= queue_age_r[i] + AGE_W'(1);
-      end
-      for (int i = 0; i < ACTIVE_DEPTH; i++) begin
-        if (active_age_r[i] != '1) active_age_r[i] <= active_age_r[i] + AGE_W'(1);
-      end
-      if (push) queue_age_r[tail_r] <= '0;
-      if (release_job) begin
-        active_age_r[active_tail_r] <= queue_age_r[head_r];
-        released_any_r              <= 1'b1;
-        released_seq_r              <= queue_trig_seq_r[head_r];
-      end
-      if (flush) released_any_r <= 1'b0;
+      if (push) push_number_r <= push_number_r + ARRIVAL_W'(1);
+      if (release_job) release_number_r <= release_number_r + ARRIVAL_W'(1);
+
+      // a flush discards every number not yet released
+      if (flush) release_number_r <= push_number_r;
     end
   end
 
   // queue bounds
   a_queue_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= QUEUE_COUNT_W'(TRIG_QUEUE_DEPTH));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= QUEUE_COUNT_W'(QUEUE_DEPTH));
 
   a_queue_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
@@ -599,9 +619,7 @@ module dmp_trigger_matcher
   // release order and conditions
   a_release_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (release_job && released_any_r) |-> seq_ge(
-      queue_trig_seq_r[head_r], released_seq_r
-  ));
+    release_job |-> (queue_arrival_r[head_r] == release_number_r));
 
   a_release_from_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_job_valid |-> queue_valid_r[head_r]);
@@ -626,6 +644,11 @@ module dmp_trigger_matcher
   assert property (@(posedge i_clk) !i_rst_n |=> (pipe_valid_r[0] == 1'b0));
 
   // window arithmetic
+  a_latency_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pipe_valid_r[0] |-> ((sample_r.latency >= latency_t'(1)) &&
+                         (sample_r.latency <= latency_t'(MAX_LATENCY))));
+
   a_window_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     pipe_valid_r[PIPE_STAGES-1] |-> (
@@ -634,34 +657,35 @@ module dmp_trigger_matcher
       entry_xing_r.slot
   )) && ((entry_r.first.wrap ^ (window_end >= INDEX_DEPTH)) == entry_xing_r.wrap)));
 
-  // hold covers every window start that is needed
-  for (genvar i = 0; i < TRIG_QUEUE_DEPTH; i++) begin : g_queue_hold
-    a_hold_queue :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (queue_valid_r[i] && !queue_gone_r[i] && (int'(queue_age_r[i]) >= HOLD_LAG)) |->
-        (o_hold_valid && seq_ge(
-        queue_r[i].first.seq, o_hold_seq
-    )));
+  // The hold covers every window start still needed from the second cycle
+  // after its trigger was sampled, through the recent registers until the
+  // tree has it.
+  a_formal_hold_split :
+  assert property (@(posedge i_clk) !i_rst_n || !pipe_valid_r[1] || (o_hold_valid && seq_ge(
+      split_r.first_seq, o_hold_seq
+  )));
 
+  a_formal_hold_sub :
+  assert property (@(posedge i_clk) !i_rst_n || !pipe_valid_r[2] || (o_hold_valid && seq_ge(
+      sub_r.first_seq, o_hold_seq
+  )));
+
+  a_formal_hold_entry :
+  assert property (@(posedge i_clk) !i_rst_n || !pipe_valid_r[3] || (o_hold_valid && seq_ge(
+      entry_r.first.seq, o_hold_seq
+  )));
+
+  for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_queue_hold
     a_formal_hold_queue :
     assert property (@(posedge i_clk) !i_rst_n || !queue_valid_r[i] || queue_gone_r[i] ||
-                     (int'(queue_age_r[i]) < HOLD_LAG) ||
                      (o_hold_valid && seq_ge(
         queue_r[i].first.seq, o_hold_seq
     )));
   end
 
   for (genvar i = 0; i < ACTIVE_DEPTH; i++) begin : g_active_hold
-    a_hold_active :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (active_valid_r[i] && active_need_r[i] && (int'(active_age_r[i]) >= HOLD_LAG)) |->
-        (o_hold_valid && seq_ge(
-        active_seq_r[i], o_hold_seq
-    )));
-
     a_formal_hold_active :
     assert property (@(posedge i_clk) !i_rst_n || !active_valid_r[i] || !active_need_r[i] ||
-                     (int'(active_age_r[i]) < HOLD_LAG) ||
                      (o_hold_valid && seq_ge(
         active_seq_r[i], o_hold_seq
     )));
@@ -669,7 +693,7 @@ module dmp_trigger_matcher
 
   // one-expression forms for the formal proof
   a_formal_queue_bound :
-  assert property (@(posedge i_clk) !i_rst_n || (count_r <= QUEUE_COUNT_W'(TRIG_QUEUE_DEPTH)));
+  assert property (@(posedge i_clk) !i_rst_n || (count_r <= QUEUE_COUNT_W'(QUEUE_DEPTH)));
 
   a_formal_queue_count :
   assert property (@(posedge i_clk) !i_rst_n || ($countones(queue_valid_r) == int'(count_r)));
@@ -678,9 +702,13 @@ module dmp_trigger_matcher
   assert property (@(posedge i_clk) !i_rst_n || (active_count_r <= ACTIVE_COUNT_W'(ACTIVE_DEPTH)));
 
   a_formal_release_order :
-  assert property (@(posedge i_clk) !i_rst_n || !release_job || !released_any_r || seq_ge(
-      queue_trig_seq_r[head_r], released_seq_r
-  ));
+  assert property (@(posedge i_clk) !i_rst_n || !release_job ||
+                   (queue_arrival_r[head_r] == release_number_r));
+
+  // a head that may leave waits only for the builder or the active list
+  a_formal_head_blocked :
+  assert property (@(posedge i_clk) !i_rst_n || (count_r == '0) || !(head_gone || head_closed) ||
+                   release_job || flush || !i_job_ready || active_full);
 
   a_formal_release_closed :
   assert property (@(posedge i_clk) !i_rst_n || !o_job_valid || o_job.timeout || seq_ge(
