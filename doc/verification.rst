@@ -117,17 +117,27 @@ crossing is evicted (the start of crossing *first* + INDEX_DEPTH - 7), and
 then steps the expected late-trigger count. TRIG_LOST must appear on a
 header that leaves after the lost trigger and no later than the first
 header leaving 64 cycles after it, and every TRIG_LOST must cover a lost
-trigger. The overflow count of a triggered run is bounded by two ring
+trigger. The overflow count of a triggered run is bounded by ring
 simulations in which a crossing is freed at the close of crossing
-*c* + LATENCY + WINDOW - 1, either before the first record of the next
-crossing or five records later, a whole crossing at the rated spacing.
+*c* + LATENCY + WINDOW - 1. The low bound frees it before the first record
+of the next crossing. The high bound frees it seven records later, the free
+lag of section 6 of the interface datasheet (``FREE_LAG_RECORDS``), and in
+lossy runs also lets every trigger hold the ring. A trigger holds from its
+arrival until its last word leaves the port, and its end is freed with the
+same lag. While it holds, no crossing up to the end of its window is freed,
+because a readout stalled by the serializer keeps its records and read
+requests go ahead of frees.
 
 With ``set_lossy`` the scoreboard accepts missing records. A crossing that
 lost records must then carry OVERFLOW on its header, unless its header left
 after the crossing was evicted, in which case a later header must carry
-DROP. A crossing skipped between two headers with OVERFLOW may have lost all
-its records to the full ring before eviction and needs no DROP. The
-overflow count must equal the records missing in stream mode.
+DROP. A timeout header in place of a readout, or after part of it, is
+accepted as in an exact run, and the records it leaves unsent are not
+counted as missing. A crossing skipped between two headers with OVERFLOW may
+have lost all its records to the full ring before eviction and needs no
+DROP. The overflow count must equal the records missing in stream mode, and
+in triggered mode lie between the records missing (or the low bound, if
+higher) and the high bound.
 
 1.5 End of a test
 -----------------
@@ -219,10 +229,21 @@ sector, and dense traffic means words every 5 ns on every sector.
    trig_stall_timeout LATENCY 20, WINDOW 3, four triggers queued during an
                       output stall 100 crossings (small) or 150 crossings
                       (large) past the index depth; the last must end with a
-                      timeout header
+                      timeout header. Lossy, with triggers every three
+                      crossings whose windows cover the last 60 crossings of
+                      the stall and the first after it. The stalled readout
+                      keeps its records, so the small ring fills, and every
+                      window crossing that lost records needs OVERFLOW, at
+                      least one such header must be seen (small), and the
+                      overflow count must lie within the bounds of section 1.4
    trig_evict_readout LATENCY 20, WINDOW 4, dense window crossings, the output
                       stalled past the index depth right after the trigger's
                       first header; the readout must end with a timeout header
+   trig_long_gap      LATENCY 20, WINDOW 3, sparse traffic (1 M words/s per
+                      sector) with rated traffic around two triggers in
+                      crossings 29,990 and 65,990, so 36,000 crossings pass
+                      between them and the 16-bit sequence number wraps; then
+                      Poisson triggers, all read out exactly
    trig_overflow      LATENCY 512 (large) or 128 (small), WINDOW 2, dense
                       traffic, four triggers after the ring has filled; lossy,
                       OVERFLOW on every window crossing that lost records
@@ -235,7 +256,8 @@ sector, and dense traffic means words every 5 ns on every sector.
 
 The regression runs every test with seed 1 and ``random`` with seeds 1, 2 and
 3, in both builds and in both simulators, from a random initial state in the
-simulator of record.
+simulator of record. ``trig_long_gap`` runs 792,000 cycles, about 20 s
+(small) and 70 s (large) in the simulator of record.
 
 3. Targets
 ==========
@@ -250,8 +272,8 @@ test. They are listed below.
    Test          Stimulus                              Lines printed
    ============= ===================================== ============================
    target_stream stream mode, rated traffic on four    stream_words_lost,
-                 sectors, 10^6 words (``+words``)      fine_time_within_one_bin,
-                                                       bcid_error_rate
+                 sectors, 10^6 words (``+words``),     fine_time_within_one_bin,
+                 seeds 1, 2 and 3                      bcid_error_rate
    target_trig   LATENCY 400, WINDOW 3, rated traffic, trig_matched_lost
                  Poisson triggers at 4 MHz, at least
                  2,000 triggers (``+triggers``)
@@ -267,20 +289,25 @@ crossing differs from the crossing of the truth bin. A word without a record
 counts against both. The triggered figure is the number of timeout headers
 plus scoreboard errors, so a lost matched record also shows there.
 
-The results of one run (seed 1) are given below.
+The results in the simulator of record are given below, for seeds 1, 2 and
+3 of the stream run and seed 1 of the triggered run.
 
 .. table:: Measured targets
 
-   ======================== ========= ============
-   Figure                   Required  Measured
-   ======================== ========= ============
-   stream_words_lost        0         0
-   fine_time_within_one_bin 99.5%     99.510%
-   bcid_error_rate          1e-4      4.7e-5
+   ======================== ========= ========= ========= =========
+   Figure                   Required  Seed 1    Seed 2    Seed 3
+   ======================== ========= ========= ========= =========
+   stream_words_lost        0         0         0         0
+   fine_time_within_one_bin 99.5%     99.510%   99.526%   99.511%
+   bcid_error_rate          1e-4      4.7e-5    4.9e-5    5.4e-5
    trig_matched_lost        0         0
-   ======================== ========= ============
+   ======================== ========= ========= ========= =========
 
-The stream run carried 1,000,522 words and the triggered run 2,006 triggers.
+The stream runs carried 1,000,522, 1,000,282 and 1,000,357 words, and the
+triggered run 2,006 triggers. The share of words more than one bin off is
+close to the limit (0.49% against 0.5%), and one standard error of the
+share over 10^6 words is about 0.007%, so seeds 1 and 3 pass by less than two
+standard errors.
 
 4. Cover Points
 ===============
@@ -436,28 +463,28 @@ The testbench reads the ports only, so nothing else is excluded.
 
 No random start state is given, so every register and SRAM word starts
 unknown. A monitor in the shell samples the ports just before each rising
-edge. An edge counts as in reset when the edge before it sampled ``i_rst_n``
-low. The checks are listed below, and each failure is an error.
+edge. A cycle is in reset when the edge that ends it samples ``i_rst_n`` low.
+The checks are listed below, and each failure is an error.
 
 .. table:: Gate-level checks
 
    ============================== ================================================
-   Edges                          Check
+   Cycles                         Check
    ============================== ================================================
-   before the first reset edge    at least one control output unknown, which
-                                  shows the run started from X
-   in reset                       ``o_valid``, ``o_pready`` and ``o_inj`` are 0
-                                  (interface datasheet, section 11)
-   after reset                    ``o_valid``, ``o_ctrl``, ``o_first``,
+   the first cycle of the run     at least one output bit unknown, which shows
+                                  that the run started from X
+   in reset, from the first       ``o_valid``, ``o_pready``, ``o_pslverr`` and
+                                  ``o_inj`` are 0 (interface datasheet, sections
+                                  2 and 11)
+   from the first after reset     ``o_valid``, ``o_ctrl``, ``o_first``,
                                   ``o_inj``, ``o_pready`` and ``o_pslverr`` are
                                   0 or 1, never X or Z
    after reset, ``o_valid`` high  ``o_data`` has no X or Z bit
    after reset, APB read answered ``o_prdata`` has no X or Z bit
    ============================== ================================================
 
-The datasheet states no reset value for ``o_ctrl``, ``o_first`` and
-``o_pslverr``, so unknown values of these in reset are counted but not
-failed.
+The datasheet states no reset value for ``o_ctrl`` and ``o_first``, so
+unknown values of these in reset are counted but not failed.
 
 6.2 Tests
 ---------

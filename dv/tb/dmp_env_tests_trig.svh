@@ -90,7 +90,7 @@ class dmp_trig_tests;
     case (name)
       "merge_pairs", "stuck_lines", "late_trigger", "trig_overflow", "trig_bc_reset", "trig_overlap",
       "trig_latency", "trig_queue_full", "trig_burst", "trig_mode", "trig_stall_timeout",
-      "trig_evict_readout", "ring_full", "target_stream", "target_trig":
+      "trig_evict_readout", "trig_long_gap", "ring_full", "target_stream", "target_trig":
         return 1'b1;
       default: return 1'b0;
     endcase
@@ -122,6 +122,7 @@ class dmp_trig_tests;
       "trig_mode":          test_trig_mode();
       "trig_stall_timeout": test_trig_stall_timeout();
       "trig_evict_readout": test_trig_evict_readout();
+      "trig_long_gap":      test_trig_long_gap();
       "ring_full":          test_ring_full();
       "target_stream":      test_target_stream();
       "target_trig":        test_target_trig();
@@ -572,13 +573,19 @@ class dmp_trig_tests;
   // ---------------------------------------------------------------------------
   // Triggers queued during an output stall well past the index span. The
   // last of them cannot have started and must end with a timeout header.
+  // The stalled readout keeps its ring records, so the small ring fills
+  // before the stall ends. Triggers every three crossings read the last 60
+  // crossings of the stall and the first after it, which must carry
+  // OVERFLOW where records were dropped.
   task test_trig_stall_timeout();
     longint   sent;
     longint   hold;
     longint   c;
+    longint   stall_end;
     bit [7:0] last;
 
     hold = (cfg.small_build ? 192 + 100 : 640 + 150) * CYCLES_PER_BC;
+    env.sb.set_lossy(1'b1);
     bring_up(1'b1, MODE_OFF);
     env.set_trg_cfg(20, 3);
     env.set_mode(MODE_TRIGGERED);
@@ -590,11 +597,18 @@ class dmp_trig_tests;
     c = current_xing() + 3;
     for (int k = 0; k < 4; k++) last = trigger_at(xing_cycle(c + k) + int'(env.rng.range(0, 11)));
     env.sb.require_timeout(last);
+
+    // windows from 60 crossings before the end of the stall to just after it
+    stall_end = current_xing() + hold / CYCLES_PER_BC;
+    for (longint s = stall_end - 40; s <= stall_end + 22; s += 3)
+      void'(trigger_at(xing_cycle(s) + int'(env.rng.range(0, 11))));
     run_for(hold + 200);
     poisson_triggers(4.0e6, 1500, sent);
     env.matrix.stop_all();
     run_for(20 * CYCLES_PER_BC);
     env.drain();
+    if (cfg.small_build && env.sink.overflow_headers == 0)
+      env.fail("no header carried OVERFLOW, so the stalled readout never filled the ring");
   endtask
 
   // The output stalls right after the first header of a trigger with a full
@@ -632,6 +646,48 @@ class dmp_trig_tests;
     poisson_triggers(4.0e6, 1500, sent);
     env.matrix.stop_all();
     run_for(20 * CYCLES_PER_BC);
+    env.drain();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Long gap between triggers
+  // ---------------------------------------------------------------------------
+  // Two triggers 36,000 crossings apart under sparse traffic, with the 16-bit
+  // crossing sequence number wrapping between them. Rated traffic fills the
+  // crossings around each trigger, and a few Poisson triggers follow.
+  task test_trig_long_gap();
+    localparam longint GAP_XINGS   = 36_000;
+    localparam longint FIRST_XING  = 29_990;
+    localparam real    SPARSE_RATE = 1.0e6;
+    longint sent;
+    longint first;
+    longint second;
+
+    bring_up(1'b1, MODE_OFF);
+    env.set_trg_cfg(20, 3);
+    env.set_mode(MODE_TRIGGERED);
+    cfg.rate = SPARSE_RATE;
+    env.matrix.start_all();
+
+    // first trigger
+    env.wait_until(xing_cycle(FIRST_XING - 30));
+    cfg.rate = 80.0e6;
+    first = FIRST_XING;
+    void'(trigger_at(xing_cycle(first) + int'(env.rng.range(0, 11))));
+    env.wait_until(xing_cycle(first + 30));
+    cfg.rate = SPARSE_RATE;
+
+    // second trigger, past the wrap of the sequence number
+    second = first + GAP_XINGS;
+    env.wait_until(xing_cycle(second - 30));
+    cfg.rate = 80.0e6;
+    void'(trigger_at(xing_cycle(second) + int'(env.rng.range(0, 11))));
+    env.wait_until(xing_cycle(second + 30));
+    poisson_triggers(4.0e6, 600, sent);
+    if (!(first < 65536 && second >= 65536 && second - first > 32768))
+      env.fail($sformatf("triggers in crossings %0d and %0d do not span the wrap by more than 32,768", first, second));
+    env.matrix.stop_all();
+    run_for(30 * CYCLES_PER_BC);
     env.drain();
   endtask
 

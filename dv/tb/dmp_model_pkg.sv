@@ -67,7 +67,9 @@ package dmp_model_pkg;
 
   // trigger queue and ring
   localparam int          TRIG_QUEUE_DEPTH = 16;
-  localparam int          FREE_LAG_RECORDS = 5;
+  // Records that can still find a freed crossing's space taken. This is the
+  // free lag given in the interface datasheet, section 6 (Latency Buffer).
+  localparam int          FREE_LAG_RECORDS = 7;
 
   // ===========================================================================
   // Types
@@ -119,7 +121,17 @@ package dmp_model_pkg;
     int unsigned bcid;
     longint      evict_cycle;
     bit          timeout;
+    longint      arrival;
+    longint      first_xing;
+    int          window;
   } dmp_trig_group_t;
+
+  // hold of a trigger on the ring, in raw cycles of its epoch
+  typedef struct {
+    longint      start_cycle;
+    longint      end_cycle;
+    longint      last_xing;
+  } dmp_ring_hold_t;
 
   // outcome of a trigger as seen at the output
   typedef enum int {
@@ -241,6 +253,8 @@ package dmp_model_pkg;
     // overflow count of the triggered ring, as a range
     longint        ring_drop_lo[MAX_SECTORS];
     longint        ring_drop_hi[MAX_SECTORS];
+    dmp_timeline   ring_trg_cfg;
+    int            ring_records[MAX_SECTORS][$];
 
     // counters, as a range
     longint        count_lo[MAX_SECTORS][NUM_COUNTERS];
@@ -916,6 +930,9 @@ package dmp_model_pkg;
           group.timeout     = freed;
           group.evict_cycle = (first >= 0 && first + index_depth - 7 < e.xing_start.size()) ?
                               e.release_cycle + e.xing_start[first+index_depth-7] : FOREVER;
+          group.arrival     = raw;
+          group.first_xing  = first;
+          group.window      = window;
           if (freed) begin
             push_header(e, HDR_TIMEOUT, k, e.xing_bcid[k], triggers[next_trigger-1].id, 0);
             for (int s = 0; s < num_sectors; s++) void'(e.count_event(s, CNT_LATE, raw, COUNT_TOL, 1));
@@ -951,72 +968,150 @@ package dmp_model_pkg;
     // -------------------------------------------------------------------------
     // Crossing c is freed when crossing c + LATENCY + WINDOW - 1 closes, which
     // is when the start marker of the next crossing passes the hold, just
-    // ahead of its first record. The low count frees there and the high count
-    // frees FREE_LAG_RECORDS records later. Records of other modes never
-    // stay in the ring.
+    // ahead of its first record. The low count frees there, and the high
+    // count FREE_LAG_RECORDS records later. Records of other modes never stay
+    // in the ring.
     local function void ring_overflow(dmp_model_epoch e, dmp_timeline trg_cfg, ref int by_xing[longint][$]);
-      for (int lag = 0; lag < 2; lag++) begin
-        for (int s = 0; s < num_sectors; s++) begin
-          longint stored[longint];
-          longint used;
-          longint oldest;
-          longint dropped;
-          used    = 0;
-          oldest  = 0;
-          dropped = 0;
-          for (int k = 0; k + 1 < e.xing_start.size(); k++) begin
-            int unsigned cfg;
-            longint      keep_from;
-            int          seen;
-            if (e.xing_mode[k] != MODE_TRIGGERED) begin
-              while (oldest < k) begin
-                if (stored.exists(oldest)) used -= stored[oldest];
-                oldest++;
-              end
-              oldest = k + 1;
-              continue;
+      dmp_ring_hold_t no_holds[$];
+
+      // kept for held_ring_drops
+      e.ring_trg_cfg = trg_cfg;
+      for (int k = 0; k + 1 < e.xing_start.size(); k++) begin
+        if (!by_xing.exists(k)) continue;
+        for (int i = 0; i < by_xing[k].size(); i++)
+          e.ring_records[e.records[by_xing[k][i]].sector].push_back(by_xing[k][i]);
+      end
+
+      for (int s = 0; s < num_sectors; s++) begin
+        longint stored[longint];
+        longint used;
+        longint oldest;
+        longint dropped;
+        used    = 0;
+        oldest  = 0;
+        dropped = 0;
+        for (int k = 0; k + 1 < e.xing_start.size(); k++) begin
+          int unsigned cfg;
+          longint      keep_from;
+          if (e.xing_mode[k] != MODE_TRIGGERED) begin
+            while (oldest < k) begin
+              if (stored.exists(oldest)) used -= stored[oldest];
+              oldest++;
             end
-            cfg       = trg_cfg.get(e.xing_start[k]);
-            keep_from = k - (cfg & 10'h3FF) - ((cfg >> 16) & 3'h7) + 1;
-            seen      = 0;
-            if (lag == 0) begin
-              while (oldest < keep_from) begin
-                if (stored.exists(oldest)) used -= stored[oldest];
-                oldest++;
-              end
-            end
-            stored[k] = 0;
-            if (by_xing.exists(k)) begin
-              for (int i = 0; i < by_xing[k].size(); i++) begin
-                if (e.records[by_xing[k][i]].sector != s) continue;
-                if (lag == 1 && seen == FREE_LAG_RECORDS) begin
-                  while (oldest < keep_from) begin
-                    if (stored.exists(oldest)) used -= stored[oldest];
-                    oldest++;
-                  end
-                end
-                seen++;
-                if (used >= ring_depth) dropped++;
-                else begin
-                  used++;
-                  stored[k]++;
-                end
-              end
-            end
-            if (lag == 1) begin
-              while (oldest < keep_from) begin
-                if (stored.exists(oldest)) used -= stored[oldest];
-                oldest++;
+            oldest = k + 1;
+            continue;
+          end
+          cfg       = trg_cfg.get(e.xing_start[k]);
+          keep_from = k - (cfg & 10'h3FF) - ((cfg >> 16) & 3'h7) + 1;
+          while (oldest < keep_from) begin
+            if (stored.exists(oldest)) used -= stored[oldest];
+            oldest++;
+          end
+          stored[k] = 0;
+          if (by_xing.exists(k)) begin
+            for (int i = 0; i < by_xing[k].size(); i++) begin
+              if (e.records[by_xing[k][i]].sector != s) continue;
+              if (used >= ring_depth) dropped++;
+              else begin
+                used++;
+                stored[k]++;
               end
             end
           end
-          if (lag == 0) e.ring_drop_lo[s] = dropped;
-          else e.ring_drop_hi[s] = dropped;
         end
+        e.ring_drop_lo[s] = dropped;
+        e.ring_drop_hi[s] = held_ring_drops(e, s, no_holds);
       end
       e.num_triggered_xings = 0;
       for (int k = 0; k + 1 < e.xing_start.size(); k++)
         if (e.xing_mode[k] == MODE_TRIGGERED) e.num_triggered_xings++;
+    endfunction
+
+    // Ring drops of one sector with every free FREE_LAG_RECORDS records
+    // behind its rule, and with triggers holding the ring, each from its
+    // arrival until the cycle given. While a hold lasts no crossing up to the
+    // end of its window is freed, because a readout stalled by the serializer
+    // keeps its records and its read requests go ahead of frees. The end of
+    // a hold frees with the same lag. Cycles are raw cycles of the epoch.
+    function longint held_ring_drops(dmp_model_epoch e, int s, ref dmp_ring_hold_t holds[$]);
+      longint stored[longint];
+      longint arrival[$];
+      int     released[$];
+      int     list[$];
+      longint rule_keep[$];
+      int     rule_count[$];
+      longint used;
+      longint oldest;
+      longint dropped;
+      longint keep;
+      int     next;
+
+      // arrival cycles, made monotonic for the search
+      list = e.ring_records[s];
+      foreach (list[i]) begin
+        longint cycle;
+        cycle = e.records[list[i]].ref_bin >>> 4;
+        if (i > 0 && cycle < arrival[i-1]) cycle = arrival[i-1];
+        arrival.push_back(cycle);
+      end
+      foreach (holds[h]) released.push_back(last_at_or_before(arrival, holds[h].end_cycle) + 1 + FREE_LAG_RECORDS);
+
+      used    = 0;
+      oldest  = 0;
+      dropped = 0;
+      keep    = 0;
+      next    = 0;
+      for (int k = 0; k + 1 < e.xing_start.size(); k++) begin
+        int unsigned cfg;
+        longint      keep_from;
+        if (e.xing_mode[k] != MODE_TRIGGERED) begin
+          while (oldest < k) begin
+            if (stored.exists(oldest)) used -= stored[oldest];
+            oldest++;
+          end
+          oldest = k + 1;
+          keep   = oldest;
+          rule_keep.delete();
+          rule_count.delete();
+          while (next < list.size() && e.records[list[next]].xing <= k) next++;
+          continue;
+        end
+
+        // the close of crossing k - 1 meets the rule
+        cfg       = e.ring_trg_cfg.get(e.xing_start[k]);
+        keep_from = longint'(k) - longint'(cfg & 10'h3FF) - longint'((cfg >> 16) & 3'h7) + 1;
+        rule_keep.push_back(keep_from);
+        rule_count.push_back(next);
+
+        while (next < list.size() && e.records[list[next]].xing <= k) begin
+          while (rule_keep.size() > 0 && next - rule_count[0] >= FREE_LAG_RECORDS) begin
+            if (rule_keep[0] > keep) keep = rule_keep[0];
+            void'(rule_keep.pop_front());
+            void'(rule_count.pop_front());
+          end
+          while (oldest < keep) begin
+            bit held;
+            held = 0;
+            foreach (holds[h]) begin
+              if (oldest <= holds[h].last_xing && arrival[next] >= holds[h].start_cycle && next < released[h]) begin
+                held = 1;
+                break;
+              end
+            end
+            if (held) break;
+            if (stored.exists(oldest)) used -= stored[oldest];
+            oldest++;
+          end
+          if (used >= ring_depth) dropped++;
+          else begin
+            used++;
+            if (stored.exists(k)) stored[k]++;
+            else stored[k] = 1;
+          end
+          next++;
+        end
+      end
+      return dropped;
     endfunction
 
     // -------------------------------------------------------------------------
@@ -1073,6 +1168,8 @@ package dmp_model_pkg;
     longint         timeout_headers;
     longint         trig_lost_flags;
     int             alt_outcome[int];
+    longint         group_seen[int];
+    longint         held_drops[MAX_SECTORS];
     int             require_timeout_ids[$];
     string          reports[$];
 
@@ -1382,6 +1479,46 @@ package dmp_model_pkg;
       foreach (seen[j]) begin
         if (seen[j].ctrl) begin
           int found;
+          int trig;
+
+          // a timeout in place of a readout, or ending one under way
+          trig = -1;
+          if (seen[j].word[31:30] == HDR_TIMEOUT) begin
+            for (int x = next_group; x < e.group_word.size() && trig < 0; x++) begin
+              int t;
+              t = e.words[e.group_word[x]].trig;
+              if (t >= 0 && is_timeout_of(e.trig_groups[t], seen[j])) begin
+                trig  = t;
+                found = x;
+              end
+            end
+          end
+          if (trig >= 0) begin
+            dmp_trig_group_t g;
+            g = e.trig_groups[trig];
+            if (seen[j].cycle < g.evict_cycle - EVICT_TOL)
+              fail($sformatf("cycle %0d: timeout for trigger %0d before its window could be evicted (cycle %0d)",
+                             seen[j].cycle, g.id, g.evict_cycle));
+            if (group >= 0) close_group(e, group, next_record, overflow, 1, seen[j].cycle, skipped, 0, lost);
+            for (int x = next_group; x < found; x++)
+              close_group(e, x, e.group_word[x] + 1, 0, 0, seen[j].cycle, 0, 0, lost);
+            skipped = 0;
+            alt_outcome[(e.index << 20) + trig] =
+              (group >= 0 && e.words[e.group_word[group]].trig == trig) ? TRIG_PARTIAL : TRIG_TIMEOUT;
+            group_seen[(e.index << 20) + trig] = seen[j].cycle;
+            late_adjust++;
+            words_compared++;
+            headers_matched++;
+            header_cycles.push_back(seen[j].cycle);
+            if (seen[j].word[BIT_DROP]) drop_cycles.push_back(seen[j].cycle);
+
+            // the trigger's remaining records are discarded, not dropped
+            next_group = found;
+            while (next_group < e.group_word.size() && e.group_word[next_group] < g.end_word) next_group++;
+            group = -1;
+            continue;
+          end
+
           found = -1;
           for (int x = next_group; x < e.group_word.size(); x++) begin
             if (same(e.words[e.group_word[x]], header_care, seen[j])) begin
@@ -1409,6 +1546,8 @@ package dmp_model_pkg;
           next_record = e.group_word[found] + 1;
           overflow    = seen[j].word[BIT_OVERFLOW];
           matched(e, e.group_word[found], seen[j]);
+          trig        = e.words[e.group_word[found]].trig;
+          if (trig >= 0) group_seen[(e.index << 20) + trig] = seen[j].cycle;
         end else begin
           int last;
           int found;
@@ -1436,6 +1575,7 @@ package dmp_model_pkg;
           end
           next_record = found + 1;
           matched(e, found, seen[j]);
+          if (e.words[found].trig >= 0) group_seen[(e.index << 20) + e.words[found].trig] = seen[j].cycle;
         end
       end
 
@@ -1496,6 +1636,7 @@ package dmp_model_pkg;
             // records of crossings no trigger asked for are counted too
             if (e.ring_drop_lo[sector] > lo) lo = e.ring_drop_lo[sector];
             hi = e.ring_drop_hi[sector];
+            if (held_drops[sector] > hi) hi = held_drops[sector];
           end
         end
         if (field == CNT_LATE) begin
@@ -1519,6 +1660,27 @@ package dmp_model_pkg;
             fail($sformatf("ERR_CNT[%0d] %s: expected %0d to %0d, read %0d", sector, name, lo, hi, dut_count[key]));
         end
       end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Ring held by triggers
+    // -------------------------------------------------------------------------
+    // A trigger needs its window from its arrival until its readout has
+    // copied the records, which is no later than its last word at the port.
+    // A trigger with no word seen holds the ring to the end.
+    local function void hold_windows(dmp_model_epoch e);
+      dmp_ring_hold_t holds[$];
+      foreach (e.trig_groups[g]) begin
+        dmp_ring_hold_t h;
+        int             key;
+        if (e.trig_groups[g].timeout) continue;
+        key           = (e.index << 20) + g;
+        h.start_cycle = e.trig_groups[g].arrival;
+        h.end_cycle   = group_seen.exists(key) ? group_seen[key] - e.release_cycle : FOREVER;
+        h.last_xing   = e.trig_groups[g].first_xing + e.trig_groups[g].window - 1;
+        holds.push_back(h);
+      end
+      for (int s = 0; s < model.num_sectors; s++) held_drops[s] = model.held_ring_drops(e, s, holds);
     endfunction
 
     // -------------------------------------------------------------------------
@@ -1560,6 +1722,7 @@ package dmp_model_pkg;
       foreach (missing[s]) missing[s] = 0;
       missed.delete();
       alt_outcome.delete();
+      group_seen.delete();
       reports.delete();
       timing.delete();
 
@@ -1597,6 +1760,8 @@ package dmp_model_pkg;
       check_required_timeouts(model.epochs[$]);
 
       last = model.epochs[$];
+      foreach (held_drops[s]) held_drops[s] = 0;
+      if (lossy && last.num_triggered_xings > 0) hold_windows(last);
       compare_counters(last, counters_checked);
 
       // summary
@@ -1609,8 +1774,9 @@ package dmp_model_pkg;
                last.trig_groups.size(), last.lost_triggers.size(), timeout_headers, trig_lost_flags);
       if (last.num_triggered_xings > 0) begin
         for (int s = 0; s < model.num_sectors; s++)
-          $display("SCOREBOARD: sector %0d, triggered ring drops %0d to %0d predicted", s,
-                   last.ring_drop_lo[s], last.ring_drop_hi[s]);
+          $display("SCOREBOARD: sector %0d, triggered ring drops %0d to %0d predicted, %0d with held windows, %0d counted", s,
+                   last.ring_drop_lo[s], last.ring_drop_hi[s], held_drops[s],
+                   dut_count.exists(s * 8 + CNT_OVERFLOW) ? dut_count[s * 8 + CNT_OVERFLOW] : -1);
       end
       if (lossy) begin
         for (int s = 0; s < model.num_sectors; s++)
