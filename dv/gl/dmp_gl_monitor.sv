@@ -50,10 +50,9 @@ module dmp_gl_monitor #(
       "o_pslverr"
   };
   longint edge_count;
-  bit reset_edge_seen;
-  bit in_reset;
+  bit unknown_at_start;
+  bit reset_seen;
   longint edges_before_reset;
-  longint unknown_before_reset;
   longint edges_in_reset;
   longint edges_after_reset;
   longint unknown_after[NUM_CONTROLS];
@@ -80,22 +79,29 @@ module dmp_gl_monitor #(
   // ---------------------------------------------------------------------------
   // Checks on every edge
   // ---------------------------------------------------------------------------
-  // The outputs seen at an edge were set by the edge before, so an edge
-  // counts as in reset when the edge before sampled i_rst_n low.
+  // An edge closes a reset cycle when it samples i_rst_n low. The outputs
+  // gated by the reset are low from the first such cycle, and every control
+  // output is known from the first cycle after reset.
   always @(cb) begin
     logic [NUM_CONTROLS-1:0] controls;
     controls = {cb.o_pslverr, cb.o_pready, cb.o_inj, cb.o_first, cb.o_ctrl, cb.o_valid};
 
-    if (!reset_edge_seen) begin
-      edges_before_reset++;
-      if ($isunknown(controls)) unknown_before_reset++;
+    // start state, to show that the run starts from unknown values
+    if (edge_count == 0) begin
+      unknown_at_start = $isunknown({controls, cb.o_data, cb.o_prdata});
+    end
 
-    end else if (in_reset) begin
+    if (cb.i_rst_n !== 1'b1) begin
+      reset_seen = 1'b1;
       edges_in_reset++;
       for (int i = 0; i < NUM_CONTROLS; i++) if ($isunknown(controls[i])) unknown_in[i]++;
       check_reset_value(VALID, cb.o_valid);
       check_reset_value(INJ, cb.o_inj);
       check_reset_value(PREADY, cb.o_pready);
+      check_reset_value(PSLVERR, cb.o_pslverr);
+
+    end else if (!reset_seen) begin
+      edges_before_reset++;
 
     end else begin
       edges_after_reset++;
@@ -123,8 +129,6 @@ module dmp_gl_monitor #(
       end
     end
 
-    in_reset = (cb.i_rst_n !== 1'b1);
-    if (in_reset) reset_edge_seen = 1'b1;
     edge_count++;
   end
 
@@ -132,8 +136,8 @@ module dmp_gl_monitor #(
   // Summary
   // ---------------------------------------------------------------------------
   final begin
-    $display("gl: %0d edges before reset, %0d of them with an unknown control output",
-             edges_before_reset, unknown_before_reset);
+    $display("gl: first edge %s an unknown output, %0d edges before reset",
+             unknown_at_start ? "with" : "without", edges_before_reset);
     $display("gl: %0d edges checked in reset, %0d after reset", edges_in_reset, edges_after_reset);
     for (int i = 0; i < NUM_CONTROLS; i++)
     $display(
