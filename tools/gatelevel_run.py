@@ -20,7 +20,7 @@ ERROR_LINE = re.compile(r"^(ERROR|FATAL|TEST FAILED)|\bERROR gl:", re.MULTILINE)
 COMPARED = re.compile(r"^SCOREBOARD: (\d+) words seen, (\d+) expected, (\d+) compared "
                       r"\((\d+) records, (\d+) headers\), (\w+)", re.MULTILINE)
 SCOREBOARD_ERRORS = re.compile(r"^SCOREBOARD: (\d+) errors", re.MULTILINE)
-BEFORE = re.compile(r"^gl: (\d+) edges before reset, (\d+) of them with an unknown", re.MULTILINE)
+START = re.compile(r"^gl: first edge (with|without) an unknown output", re.MULTILINE)
 EDGES = re.compile(r"^gl: (\d+) edges checked in reset, (\d+) after reset", re.MULTILINE)
 CONTROL = re.compile(r"^gl: (o_\w+) unknown after reset (\d+), unknown in reset (\d+), "
                      r"wrong reset value (\d+)", re.MULTILINE)
@@ -28,8 +28,8 @@ DATA = re.compile(r"^gl: o_data unknown with o_valid (\d+), o_prdata unknown in 
                   re.MULTILINE)
 SECTORS = re.compile(r"^gl: records by sector (\d+) (\d+) (\d+) (\d+)", re.MULTILINE)
 CONTROLS = ("o_valid", "o_ctrl", "o_first", "o_inj", "o_pready", "o_pslverr")
-# reset values stated by the datasheet
-RESET_VALUES = ("o_valid", "o_inj", "o_pready")
+# outputs that the datasheet holds low in reset
+RESET_VALUES = ("o_valid", "o_inj", "o_pready", "o_pslverr")
 TOP = "tb"
 
 
@@ -134,20 +134,20 @@ def judge(test, status, text, timeout):
         if int(errors.group(1)) != 0:
             problems.append(f"{errors.group(1)} scoreboard errors")
 
-    before = BEFORE.search(text)
+    start = START.search(text)
     edges = EDGES.search(text)
     controls = {match.group(1): match for match in CONTROL.finditer(text)}
     data = DATA.search(text)
     sectors = SECTORS.search(text)
-    if not (before and edges and data and sectors) or set(controls) != set(CONTROLS):
+    if not (start and edges and data and sectors) or set(controls) != set(CONTROLS):
         problems.append("no unknown-value summary")
         return facts, problems
 
     facts["in"] = edges.group(1)
     facts["after"] = edges.group(2)
     facts["sectors"] = "/".join(sectors.groups())
-    if int(before.group(2)) == 0:
-        problems.append("the outputs were known before reset, so the run did not start from X")
+    if start.group(1) == "without":
+        problems.append("every output was known at the first edge, so the run did not start from X")
     if int(edges.group(1)) == 0 or int(edges.group(2)) == 0:
         problems.append("no edge checked in or after reset")
     for name in CONTROLS:
