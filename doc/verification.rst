@@ -517,38 +517,41 @@ missing netlist, a missing summary line or a run past 1,200 s fails.
 -----------
 
 The results below are from one run of ``make gatelevel JOBS=2`` on a
-netlist of 214,471 cells, 43,598 registers and ten SRAM macros. Times are
+netlist of 213,008 cells, 43,594 registers and ten SRAM macros. Times are
 wall-clock seconds with two runs at once, and every scoreboard compared in
 exact mode.
 
 .. table:: Gate-level results
 
    ================ ====== ========= ======= ============ ====================
-   Test             Time   Records   Headers Edges after  Records by sector
+   Test             Time   Records   Headers Cycles after Records by sector
                                              reset
    ================ ====== ========= ======= ============ ====================
-   gl_target_stream 514    1,000,522 124,893 1,501,850    250,484 / 250,287 /
+   gl_target_stream 507    1,000,522 124,893 1,501,851    250,484 / 250,287 /
                                                           250,162 / 249,589
-   gl_target_trig   104    48,532    6,018   249,158      12,168 / 12,168 /
+   gl_target_trig   116    48,532    6,018   249,159      12,168 / 12,168 /
                                                           11,945 / 12,251
-   gl_random_s1     22     20,001    2,509   32,941       4,930 / 5,055 /
+   gl_random_s1     25     20,001    2,509   32,942       4,930 / 5,055 /
                                                           4,983 / 5,033
-   gl_random_s2     18     20,036    2,500   32,867       4,947 / 5,011 /
+   gl_random_s2     26     20,036    2,500   32,868       4,947 / 5,011 /
                                                           5,022 / 5,056
-   gl_trig_latency  10     1,170     120     7,830        287 / 301 / 299 / 283
-   gl_trig_burst    9      1,316     192     7,665        352 / 354 / 354 / 256
-   gl_reset         12     3,417     428     8,662        861 / 817 / 863 / 876
+   gl_trig_latency  13     1,170     120     7,831        287 / 301 / 299 / 283
+   gl_trig_burst    13     1,316     192     7,666        352 / 354 / 354 / 256
+   gl_reset         11     3,417     428     8,663        861 / 817 / 863 / 876
    ================ ====== ========= ======= ============ ====================
 
-Every test passed. No control output was unknown after reset, ``o_valid``,
-``o_pready`` and ``o_inj`` were 0 in every edge in reset (17 edges a run, 53
-in gl_reset), and no output word or APB read carried an unknown bit. The
-target lines matched the RTL run of section 3. Synthesis of the large build
-took about 80 s before the tests.
+Every test passed. No control output was unknown after reset. ``o_valid``,
+``o_pready``, ``o_pslverr`` and ``o_inj`` were 0 in every reset cycle (17 a
+run, 53 in gl_reset, whose three resets include two under traffic).
+``o_ctrl`` was unknown in the first reset cycle only, and no output word or
+APB read carried an unknown bit. The target lines matched the RTL run of
+section 3. Synthesis of the large build took about 85 s before the tests,
+and the whole target 10 minutes.
 
-Two planted faults in copies of the netlist were run once. An output
-inverter of ``o_data`` replaced by a buffer failed gl_random_s1 in the
-scoreboard, and ``o_pslverr`` driven from a register without reset failed
-the unknown-value check from the first edge after reset.
+Two faults planted in copies of an earlier netlist of the large build were
+run once each. An output inverter of ``o_data`` replaced by a buffer failed
+gl_random_s1 in the scoreboard, and ``o_pslverr`` driven from a register
+without reset failed the unknown-value checks in every cycle in and after
+reset.
 
 The small build and timed (SDF) simulation are not run at gate level.
