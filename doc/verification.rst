@@ -231,10 +231,10 @@ sector, and dense traffic means words every 5 ns on every sector.
                       (large) past the index depth; the last must end with a
                       timeout header. Lossy, with triggers every three
                       crossings whose windows cover the last 60 crossings of
-                      the stall and the first after it. The stalled readout
-                      keeps its records, so the small ring fills, and every
-                      window crossing that lost records needs OVERFLOW, at
-                      least one such header must be seen (small), and the
+                      the stall and the first three after it. The stalled
+                      readout keeps its records, so the small ring fills, and
+                      every window crossing that lost records needs OVERFLOW,
+                      at least one such header must be seen (small), and the
                       overflow count must lie within the bounds of section 1.4
    trig_evict_readout LATENCY 20, WINDOW 4, dense window crossings, the output
                       stalled past the index depth right after the trigger's

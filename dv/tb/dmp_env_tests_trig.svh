@@ -575,7 +575,7 @@ class dmp_trig_tests;
   // last of them cannot have started and must end with a timeout header.
   // The stalled readout keeps its ring records, so the small ring fills
   // before the stall ends. Triggers every three crossings read the last 60
-  // crossings of the stall and the first after it, which must carry
+  // crossings of the stall and the first three after it, which must carry
   // OVERFLOW where records were dropped.
   task test_trig_stall_timeout();
     longint   sent;
