@@ -5,11 +5,12 @@
 module dmp_latency_buffer
   import dmp_pkg::*;
 #(
-    parameter build_e BUILD       = BUILD_LARGE,
-    parameter int     RING_DEPTH  = build_ring_depth(BUILD),
-    parameter int     INDEX_DEPTH = build_index_depth(BUILD),
-    parameter int     MAX_LATENCY = build_max_latency(BUILD),
-    parameter int     EVICT_GUARD = 8
+    parameter build_e BUILD              = BUILD_LARGE,
+    parameter int     RING_DEPTH         = build_ring_depth(BUILD),
+    parameter int     INDEX_DEPTH        = build_index_depth(BUILD),
+    parameter int     MAX_LATENCY        = build_max_latency(BUILD),
+    parameter int     EVICT_GUARD        = 8,
+    parameter int     READOUT_FIFO_DEPTH = READOUT_DEPTH
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -761,8 +762,10 @@ module dmp_latency_buffer
   entry_t ring_rdata;
 
   dmp_lb_copy #(
-      .BUILD     (BUILD),
-      .RING_DEPTH(RING_DEPTH)
+      .BUILD             (BUILD),
+      .RING_DEPTH        (RING_DEPTH),
+      .JOB_DEPTH         (JOB_DEPTH),
+      .READOUT_FIFO_DEPTH(READOUT_FIFO_DEPTH)
   ) u_copy (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
