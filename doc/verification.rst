@@ -256,8 +256,10 @@ sector, and dense traffic means words every 5 ns on every sector.
 
 The regression runs every test with seed 1 and ``random`` with seeds 1, 2 and
 3, in both builds and in both simulators, from a random initial state in the
-simulator of record. ``trig_long_gap`` runs 792,000 cycles, about 20 s
-(small) and 70 s (large) in the simulator of record.
+simulator of record. ``trig_long_gap`` runs 792,000 cycles. It takes
+about 20 s (small) and 70 s (large) in the simulator of record, and 41 s
+(small) and 180 s of CPU time (large) in Verilator, so the large build runs
+in the simulator of record only.
 
 3. Targets
 ==========
