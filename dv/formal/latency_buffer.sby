@@ -1,24 +1,40 @@
 # =============================================================================
-# latency_buffer.sby : ring pointers of the small build
+# latency_buffer.sby : ring, index and free rule on a 4-entry ring
 # =============================================================================
 
 [tasks]
 bmc
 cover
+deep
+deep_cover
 
 [options]
 bmc: mode bmc
+bmc: depth 14
 cover: mode cover
-depth 14
+cover: depth 14
+deep: mode bmc
+deep: depth 19
+deep_cover: mode cover
+deep_cover: depth 19
 multiclock off
 timeout 240
 
 [engines]
-smtbmc bitwuzla
+bmc: abc bmc3
+deep: abc bmc3
+cover: smtbmc yices
+deep_cover: smtbmc yices
 
 [script]
-read_slang --top dmp_fv_latency_buffer dmp_pkg.sv dmp_fifo.sv dmp_fv_ram_sp.sv dmp_slot_store.sv dmp_lb_copy.sv dmp_latency_buffer.sv dmp_fv_latency_buffer.sv
+bmc: read_slang --top dmp_fv_latency_buffer dmp_pkg.sv dmp_fifo.sv dmp_fv_ram_sp.sv dmp_slot_store.sv dmp_lb_copy.sv dmp_latency_buffer.sv dmp_fv_latency_buffer.sv
+cover: read_slang --top dmp_fv_latency_buffer dmp_pkg.sv dmp_fifo.sv dmp_fv_ram_sp.sv dmp_slot_store.sv dmp_lb_copy.sv dmp_latency_buffer.sv dmp_fv_latency_buffer.sv
+deep: read_slang -G TRIGGERED_ONLY=1 --top dmp_fv_latency_buffer dmp_pkg.sv dmp_fifo.sv dmp_fv_ram_sp.sv dmp_slot_store.sv dmp_lb_copy.sv dmp_latency_buffer.sv dmp_fv_latency_buffer.sv
+deep_cover: read_slang -G TRIGGERED_ONLY=1 --top dmp_fv_latency_buffer dmp_pkg.sv dmp_fifo.sv dmp_fv_ram_sp.sv dmp_slot_store.sv dmp_lb_copy.sv dmp_latency_buffer.sv dmp_fv_latency_buffer.sv
 prep -top dmp_fv_latency_buffer
+cover: chformal -assert -remove
+deep_cover: chformal -assert -remove
+opt_clean
 
 [files]
 rtl/dmp_pkg.sv
