@@ -268,8 +268,8 @@ prefetch, the two-cycle index read, the claim and the pointer register. The
 sector writes at most one record per cycle, so at most 7 records of later
 crossings are checked against a ring that still holds *c*. The figure holds
 while no read request or copy is pending in the buffer, every older crossing
-has been freed, TRG_CFG is unchanged and no other close arrives, which the
-12-cycle crossing ensures. Requests go ahead of frees, and a stalled request
+has been freed, TRG_CFG is unchanged and no other close arrives in those 8
+cycles, which the 12-cycle crossing ensures. Requests go ahead of frees, and a stalled request
 stops them.
 
 A crossing is evicted, whatever the mode, once the sector has closed crossing
