@@ -30,14 +30,14 @@ module dmp_fv_latency_buffer
     input logic   i_close_first,
 
     // trigger matcher, hold as a distance back from the next crossing
-    input logic                    i_hold_valid,
+    input logic              i_hold_valid,
     input logic [BACK_W-1:0] i_hold_back,
 
     // event builder, triggered request as a distance back from the watermark
-    input logic                    i_rq_valid,
+    input logic              i_rq_valid,
     input logic [BACK_W-1:0] i_rq_back,
-    input logic i_desc_pop,
-    input logic i_rd_pop,
+    input logic              i_desc_pop,
+    input logic              i_rd_pop,
 
     // record followed through the ring
     input logic i_pick
@@ -49,7 +49,6 @@ module dmp_fv_latency_buffer
   localparam int WRAP_COUNT_W = 2;
 
   // lookup kinds of the buffer pipeline
-  localparam logic [1:0] OP_REQUEST = 2'd1;
   localparam logic [1:0] OP_EVICT = 2'd2;
   localparam logic [1:0] OP_ANSWER = 2'd3;
 
@@ -186,8 +185,7 @@ module dmp_fv_latency_buffer
 
   // the deep run keeps to triggered mode without requests
   a_env_triggered_only :
-  assume property (@(posedge i_clk) !TRIGGERED_ONLY ||
-                   ((i_mode == MODE_TRIGGERED) && !i_rq_valid));
+  assume property (@(posedge i_clk) !TRIGGERED_ONLY || ((i_mode == MODE_TRIGGERED) && !i_rq_valid));
 
   a_env_desc_pop :
   assume property (@(posedge i_clk) !i_desc_pop || desc_valid);
@@ -307,22 +305,22 @@ module dmp_fv_latency_buffer
   // ===========================================================================
   // The record accepted in a cycle with i_pick is followed from its write to
   // its free. Any record may be picked, so each property holds for all.
-  logic                    tracked_r;
-  ptr_t                    track_ptr_r;
-  entry_t                  track_data_r;
-  seq_t                    track_seq_r;
-  logic                    track_freed_r;
-  logic                    track_read_r;
-  logic                    track_copied_r;
-  logic                    track_counted_r;
-  logic                    track_job_reads_r;
+  logic   tracked_r;
+  ptr_t   track_ptr_r;
+  entry_t track_data_r;
+  seq_t   track_seq_r;
+  logic   track_freed_r;
+  logic   track_read_r;
+  logic   track_copied_r;
+  logic   track_counted_r;
+  logic   track_job_reads_r;
 
-  logic                    track_used;
-  logic                    track_alive;
-  logic                    track_read;
-  logic                    track_in_lookup;
-  logic                    track_counted;
-  logic                    track_free_now;
+  logic   track_used;
+  logic   track_alive;
+  logic   track_read;
+  logic   track_in_lookup;
+  logic   track_counted;
+  logic   track_free_now;
 
   assign track_used = (track_ptr_r - u_dut.free_ptr_r) < (u_dut.wr_ptr_r - u_dut.free_ptr_r);
   assign track_alive = tracked_r && !track_freed_r && track_used;
@@ -389,13 +387,15 @@ module dmp_fv_latency_buffer
   // no request, pending copy or hold on c is seen. No further close comes
   // in the count, as with the 12-cycle crossing. The index write of a close
   // one or two cycles later would delay the free lookup by a cycle.
-  logic                    lag_quiet;
-  logic                    lag_rule;
-  logic                    lag_armed_r;
-  logic [ LAG_COUNT_W-1:0] lag_count_r;
+  logic                   lag_quiet;
+  logic                   lag_rule;
+  logic                   lag_armed_r;
+  logic [LAG_COUNT_W-1:0] lag_count_r;
 
   assign lag_quiet = !i_rq_valid && u_dut.rq_empty && (u_dut.u_copy.pending_r == '0) &&
-                     !(i_hold_valid && seq_ge(track_seq_r, hold_seq));
+                     !(i_hold_valid && seq_ge(
+      track_seq_r, hold_seq
+  ));
   assign lag_rule = (i_mode == MODE_TRIGGERED) && track_alive && i_close_valid &&
                     (close_xing.seq == track_seq_r + seq_t'(i_cfg.latency) +
                      seq_t'(i_cfg.window)) && (u_dut.live_r.seq == track_seq_r);
@@ -438,8 +438,7 @@ module dmp_fv_latency_buffer
   end
 
   c_ring_full :
-  cover property (@(posedge i_clk) i_rst_n && u_dut.rec_valid_r && u_dut.rec_on &&
-                  u_dut.ring_full);
+  cover property (@(posedge i_clk) i_rst_n && u_dut.rec_valid_r && u_dut.rec_on && u_dut.ring_full);
 
   c_index_wrap :
   cover property (@(posedge i_clk) i_rst_n && index_wrapped_r && u_dut.s2_main);
@@ -468,6 +467,6 @@ module dmp_fv_latency_buffer
   end
 
   logic unused_outputs;
-  assign unused_outputs = ^{desc, rd, live, overflow_inc, evict_drop, OP_REQUEST};
+  assign unused_outputs = ^{desc, rd, live, overflow_inc, evict_drop};
 
 endmodule

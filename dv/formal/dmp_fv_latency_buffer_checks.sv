@@ -31,21 +31,21 @@ module dmp_fv_latency_buffer_checks
     input logic   [PTR_W-1:0] free_ptr_r,
 
     // lookups
-    input logic                   s2_main,
-    input seq_t                   s2_seq,
-    input logic [PTR_W-2:0]       look_start,
-    input logic [PTR_W-2:0]       look_span,
-    input logic                   evict_counting,
+    input logic             s2_main,
+    input seq_t             s2_seq,
+    input logic [PTR_W-2:0] look_start,
+    input logic [PTR_W-2:0] look_span,
+    input logic             evict_counting,
 
     // free lag
-    input logic               triggered_live,
-    input seq_t               live_seq,
-    input logic               i_close_valid,
-    input seq_t               i_close_seq,
-    input cfg_t               i_cfg,
-    input logic               i_hold_valid,
-    input seq_t               i_hold_seq,
-    input logic               quiet
+    input logic triggered_live,
+    input seq_t live_seq,
+    input logic i_close_valid,
+    input seq_t i_close_seq,
+    input cfg_t i_cfg,
+    input logic i_hold_valid,
+    input seq_t i_hold_seq,
+    input logic quiet
 );
 
   typedef logic [PTR_W-1:0] ptr_t;
@@ -56,13 +56,13 @@ module dmp_fv_latency_buffer_checks
   // ---------------------------------------------------------------------------
   // Shadow ring
   // ---------------------------------------------------------------------------
-  entry_t data_r    [RING_DEPTH];
-  seq_t   seq_r     [RING_DEPTH];
-  bit     copied_r  [RING_DEPTH];
-  bit     counted_r [RING_DEPTH];
-  bit     job_read_r[RING_DEPTH];
-  bit     stream_r  [2**SEQ_W];
-  ptr_t   end_r     [2**SEQ_W];
+  entry_t data_r      [RING_DEPTH];
+  seq_t   seq_r       [RING_DEPTH];
+  bit     copied_r    [RING_DEPTH];
+  bit     counted_r   [RING_DEPTH];
+  bit     job_read_r  [RING_DEPTH];
+  bit     stream_r    [  2**SEQ_W];
+  ptr_t   end_r       [  2**SEQ_W];
   ptr_t   free_prev_r;
   logic   read_r;
   addr_t  read_addr_r;
@@ -92,7 +92,7 @@ module dmp_fv_latency_buffer_checks
       job_read_r[copy_ptr[PTR_W-2:0]] <= 1'b1;
     end
     if (s2_main && evict_counting) begin
-      for (int i = 0; i < int'(look_span); i++) counted_r[addr_t'(look_start + addr_t'(i))] <= 1'b1;
+      for (int i = 0; i < int'(look_span); i++) counted_r[addr_t'(look_start+addr_t'(i))] <= 1'b1;
     end
   end
 
@@ -162,8 +162,9 @@ module dmp_fv_latency_buffer_checks
 
   assign lag_rule = triggered_live && i_close_valid &&
                     (i_close_seq == live_seq + seq_t'(i_cfg.latency) + seq_t'(i_cfg.window));
-  assign lag_held = (i_hold_valid && seq_ge(lag_armed_r ? lag_seq_r : live_seq, i_hold_seq)) ||
-                    (i_cfg != cfg_r);
+  assign lag_held = (i_hold_valid && seq_ge(
+      lag_armed_r ? lag_seq_r : live_seq, i_hold_seq
+  )) || (i_cfg != cfg_r);
 
   always_ff @(posedge i_clk) cfg_r <= i_cfg;
 
