@@ -87,7 +87,8 @@ def summarize(pnr_dir, run):
         if row["synth"] >= CELL_LIMIT:
             problems.append(f"{row['synth']} cells, limit {CELL_LIMIT}")
 
-    for needed in (results / "6_final.v", results / "6_final.odb"):
+    for needed in (results / "6_final.v", results / "6_final.odb", results / "6_final.gds",
+                   reports / "6_finish.rpt"):
         if not needed.is_file():
             problems.append(f"missing {needed.name}")
 
