@@ -5,7 +5,7 @@
 module dmp_fv_latency_buffer
   import dmp_pkg::*;
 #(
-    parameter  bit     TRIGGERED_ONLY = 1'b0,
+    parameter  bit     NO_REQUESTS    = 1'b0,
     localparam build_e BUILD          = BUILD_SMALL,
     localparam int     RING_DEPTH     = 4,
     localparam int     INDEX_DEPTH    = 4,
@@ -183,9 +183,9 @@ module dmp_fv_latency_buffer
   a_env_request_stable :
   assume property (@(posedge i_clk) !rq_wait_r || i_rq_valid);
 
-  // the deep run keeps to triggered mode without requests
-  a_env_triggered_only :
-  assume property (@(posedge i_clk) !TRIGGERED_ONLY || ((i_mode == MODE_TRIGGERED) && !i_rq_valid));
+  // the deep run has no requests, so stream records leave by eviction
+  a_env_no_requests :
+  assume property (@(posedge i_clk) !NO_REQUESTS || !i_rq_valid);
 
   a_env_desc_pop :
   assume property (@(posedge i_clk) !i_desc_pop || desc_valid);
@@ -455,9 +455,15 @@ module dmp_fv_latency_buffer
   cover property (@(posedge i_clk) i_rst_n && lag_armed_r && lag_quiet &&
                   (lag_count_r == LAG_COUNT_W'(FREE_LAG - 1)) && track_alive);
 
-  if (TRIGGERED_ONLY) begin : g_deep_covers
+  if (NO_REQUESTS) begin : g_deep_covers
     c_ring_wraps :
     cover property (@(posedge i_clk) i_rst_n && (ring_wraps_r == WRAP_COUNT_W'(2)));
+
+    c_evict_drop :
+    cover property (@(posedge i_clk) i_rst_n && track_counted);
+
+    c_drop_freed :
+    cover property (@(posedge i_clk) i_rst_n && track_free_now && track_counted_r);
   end else begin : g_covers
     c_ring_reuse :
     cover property (@(posedge i_clk) i_rst_n && u_dut.rec_accept && u_dut.wr_ptr_r[PTR_W-1]);

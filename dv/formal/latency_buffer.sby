@@ -29,8 +29,8 @@ deep_cover: smtbmc yices
 [script]
 bmc: read_slang --top dmp_fv_latency_buffer dmp_pkg.sv dmp_fifo.sv dmp_fv_ram_sp.sv dmp_slot_store.sv dmp_lb_copy.sv dmp_latency_buffer.sv dmp_fv_latency_buffer.sv
 cover: read_slang --top dmp_fv_latency_buffer dmp_pkg.sv dmp_fifo.sv dmp_fv_ram_sp.sv dmp_slot_store.sv dmp_lb_copy.sv dmp_latency_buffer.sv dmp_fv_latency_buffer.sv
-deep: read_slang -G TRIGGERED_ONLY=1 --top dmp_fv_latency_buffer dmp_pkg.sv dmp_fifo.sv dmp_fv_ram_sp.sv dmp_slot_store.sv dmp_lb_copy.sv dmp_latency_buffer.sv dmp_fv_latency_buffer.sv
-deep_cover: read_slang -G TRIGGERED_ONLY=1 --top dmp_fv_latency_buffer dmp_pkg.sv dmp_fifo.sv dmp_fv_ram_sp.sv dmp_slot_store.sv dmp_lb_copy.sv dmp_latency_buffer.sv dmp_fv_latency_buffer.sv
+deep: read_slang -G NO_REQUESTS=1 --top dmp_fv_latency_buffer dmp_pkg.sv dmp_fifo.sv dmp_fv_ram_sp.sv dmp_slot_store.sv dmp_lb_copy.sv dmp_latency_buffer.sv dmp_fv_latency_buffer.sv
+deep_cover: read_slang -G NO_REQUESTS=1 --top dmp_fv_latency_buffer dmp_pkg.sv dmp_fifo.sv dmp_fv_ram_sp.sv dmp_slot_store.sv dmp_lb_copy.sv dmp_latency_buffer.sv dmp_fv_latency_buffer.sv
 prep -top dmp_fv_latency_buffer
 cover: chformal -assert -remove
 deep_cover: chformal -assert -remove
