@@ -25,18 +25,41 @@ module dmp_fv_trigger_matcher
     input logic i_job_done
 );
 
+  // sizes at which every queue, list and index wraps within a few triggers
   localparam build_e BUILD = BUILD_SMALL;
-  localparam int INDEX_DEPTH = build_index_depth(BUILD);
-  localparam int LIVE_SPAN = 256;
-  localparam int QUEUE_DEPTH = TRIG_QUEUE_DEPTH;
-  localparam int QUEUE_PTR_W = $clog2(TRIG_QUEUE_DEPTH);
-  localparam int QUEUE_COUNT_W = $clog2(TRIG_QUEUE_DEPTH + 1);
-  localparam int ACTIVE_DEPTH = 8;
+  localparam int QUEUE_DEPTH = 4;
+  localparam int ACTIVE_DEPTH = 2;
+  localparam int INDEX_DEPTH = 8;
+  localparam int MAX_LATENCY = 4;
+  localparam int MAX_WINDOW = 4;
+
+  localparam int QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
+  localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int ACTIVE_PTR_W = $clog2(ACTIVE_DEPTH);
   localparam int ACTIVE_COUNT_W = $clog2(ACTIVE_DEPTH + 1);
-  localparam int HOLD_LAG = 6;
+  localparam int ARRIVAL_W = QUEUE_PTR_W + 1;
+  localparam int HOLD_LAG = $clog2(QUEUE_DEPTH + ACTIVE_DEPTH) + 1;
   localparam int AGE_W = 3;
   localparam int PIPE_STAGES = 4;
-  localparam int SEQ_SPAN = 2 ** (SEQ_W - 2);
+  localparam int HOLD_LEAVES = 2 ** $clog2(QUEUE_DEPTH + ACTIVE_DEPTH);
+  localparam int WAIT_W = 6;
+
+  // Builder allowance of the progress proof: an offered job is taken within
+  // READY_WAIT cycles, and a taken job is done within DONE_WAIT cycles.
+  localparam int READY_WAIT = 2;
+  localparam int DONE_WAIT = 3;
+  localparam int HEAD_WAIT = DONE_WAIT + READY_WAIT - 2;
+  localparam int CLOSE_WAIT = QUEUE_DEPTH * (HEAD_WAIT + 1) - 1;
+
+  // span of live crossings that a window start may trail by before its
+  // sticky gone bit is set
+  localparam int FRESH_SPAN = 64;
+
+  // crossings that the time base can lead a window start still kept
+  localparam int LIVE_LAG = INDEX_DEPTH + 8;
+
+  typedef logic [ARRIVAL_W-1:0] arrival_t;
+  typedef logic [WAIT_W-1:0] wait_t;
 
   // ===========================================================================
   // Reset in the first cycle
@@ -45,15 +68,15 @@ module dmp_fv_trigger_matcher
 
   always_ff @(posedge i_clk) started_r <= 1'b1;
 
-  a_env_reset_first :
-  assume property (@(posedge i_clk) started_r || !i_rst_n);
+  always_comb a_env_reset_first : assume (started_r || !i_rst_n);
 
   // ===========================================================================
   // Time base, watermark and live crossing
   // ===========================================================================
   // The crossing may advance in any cycle, which covers BC_RST. The watermark
-  // and the live crossing only move forward, stay behind the time base and
-  // keep within LIVE_SPAN of it, as the eviction of the buffer keeps them.
+  // and the live crossing only move forward and stay behind the time base.
+  // The live crossing trails the time base by the index depth at most, as
+  // eviction keeps it.
   xing_t now_r;
   seq_t  wm_r;
   seq_t  live_r;
@@ -75,27 +98,24 @@ module dmp_fv_trigger_matcher
   assign now.bcid  = i_bcid;
   assign now.cycle = '0;
 
-  a_env_wm_forward :
-  assume property (@(posedge i_clk) !i_rst_n || (seq_ge(i_wm, wm_r) && seq_ge(now_r.seq, i_wm)));
+  always_comb
+    a_env_wm_forward : assume (!i_rst_n || (seq_ge(i_wm, wm_r) && seq_ge(now_r.seq, i_wm)));
 
-  a_env_live_forward :
-  assume property (@(posedge i_clk) !i_rst_n || (seq_ge(
-      i_live, live_r
-  ) && seq_ge(
-      i_wm + seq_t'(1), i_live
-  )));
+  always_comb
+    a_env_live_forward :
+    assume (!i_rst_n || (seq_ge(i_live, live_r) && seq_ge(i_wm + seq_t'(1), i_live)));
 
-  a_env_live_span :
-  assume property (@(posedge i_clk) (now_r.seq - live_r) < seq_t'(LIVE_SPAN));
+  always_comb a_env_live_span : assume ((now_r.seq - live_r) <= seq_t'(INDEX_DEPTH));
 
-  a_env_slot_range :
-  assume property (@(posedge i_clk) now_r.slot < slot_t'(INDEX_DEPTH));
+  always_comb a_env_slot_range : assume (now_r.slot < slot_t'(INDEX_DEPTH));
 
-  a_env_latency :
-  assume property (@(posedge i_clk) i_cfg.latency <= LATENCY_W'(build_max_latency(BUILD)));
+  always_comb
+    a_env_latency :
+    assume ((i_cfg.latency >= LATENCY_W'(1)) && (i_cfg.latency <= LATENCY_W'(MAX_LATENCY)));
 
-  a_env_window :
-  assume property (@(posedge i_clk) (i_cfg.window >= WINDOW_W'(1)) && (i_cfg.window <= WINDOW_W'(4)));
+  always_comb
+    a_env_window :
+    assume ((i_cfg.window >= WINDOW_W'(1)) && (i_cfg.window <= WINDOW_W'(MAX_WINDOW)));
 
   // ===========================================================================
   // Design
@@ -108,7 +128,11 @@ module dmp_fv_trigger_matcher
   logic      [INC_W-1:0] late_inc;
 
   dmp_trigger_matcher #(
-      .BUILD(BUILD)
+      .BUILD       (BUILD),
+      .QUEUE_DEPTH (QUEUE_DEPTH),
+      .ACTIVE_DEPTH(ACTIVE_DEPTH),
+      .INDEX_DEPTH (INDEX_DEPTH),
+      .MAX_LATENCY (MAX_LATENCY)
   ) u_dut (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -129,179 +153,554 @@ module dmp_fv_trigger_matcher
       .o_late_inc  (late_inc)
   );
 
-  // ===========================================================================
-  // Arrival order and age of every entry
-  // ===========================================================================
-  seq_t [ QUEUE_DEPTH-1:0]            queue_trig_seq_r;
-  logic [ QUEUE_DEPTH-1:0][AGE_W-1:0] queue_age_r;
-  logic [ACTIVE_DEPTH-1:0][AGE_W-1:0] active_age_r;
-  seq_t [ PIPE_STAGES-1:0]            arrival_r;
-  seq_t                               released_seq_r;
-  logic                               released_any_r;
-  logic                               full_r;
+  logic release_job;
+  logic push;
+  logic flush;
 
-  // crossing of the trigger cycle, as it moves down the matcher pipeline
+  assign release_job = u_dut.release_job;
+  assign push        = u_dut.push;
+  assign flush       = u_dut.flush;
+
+  // ===========================================================================
+  // Matcher view of the sectors
+  // ===========================================================================
+  // The matcher registers the watermark and the live crossing twice.
+  seq_t [1:0] wm_seen_r;
+  seq_t [1:0] live_seen_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      arrival_r <= '0;
+      wm_seen_r   <= '1;
+      live_seen_r <= '0;
     end else begin
-      arrival_r <= {arrival_r[PIPE_STAGES-2:0], now_r.seq};
+      wm_seen_r   <= {wm_seen_r[0], wm_r};
+      live_seen_r <= {live_seen_r[0], live_r};
     end
-    if (u_dut.push) queue_trig_seq_r[u_dut.tail_r] <= arrival_r[PIPE_STAGES-1];
   end
 
-  // A release older than SEQ_SPAN crossings is forgotten, because seq_ge
-  // cannot order sequences half a wrap apart.
-  logic stale;
+  // ===========================================================================
+  // Arrival numbers
+  // ===========================================================================
+  arrival_t [QUEUE_DEPTH-1:0] queue_arrival_r;
+  arrival_t                   push_number_r;
+  arrival_t                   release_number_r;
 
-  assign stale = (now_r.seq - released_seq_r) >= seq_t'(SEQ_SPAN);
+  always_ff @(posedge i_clk) begin
+    if (push) queue_arrival_r[u_dut.tail_r] <= push_number_r;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      queue_age_r    <= '0;
-      active_age_r   <= '0;
-      released_any_r <= 1'b0;
-      released_seq_r <= '0;
-      full_r         <= 1'b0;
+      push_number_r    <= '0;
+      release_number_r <= '0;
+    end else begin
+      if (push) push_number_r <= push_number_r + ARRIVAL_W'(1);
+      if (release_job) release_number_r <= release_number_r + ARRIVAL_W'(1);
+      if (flush) release_number_r <= push_number_r;
+    end
+  end
+
+  // ===========================================================================
+  // Freed window starts and entry ages
+  // ===========================================================================
+  logic [ QUEUE_DEPTH-1:0]            freed_r;
+  logic [ QUEUE_DEPTH-1:0]            freed_now;
+  logic [ QUEUE_DEPTH-1:0][AGE_W-1:0] queue_age_r;
+  logic [ACTIVE_DEPTH-1:0][AGE_W-1:0] active_age_r;
+  logic                               lost_full_r;
+
+  always_comb begin
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      freed_now[i] = freed_r[i] || !seq_ge(u_dut.queue_r[i].first.seq, live_seen_r[1]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      freed_r      <= '0;
+      queue_age_r  <= '0;
+      active_age_r <= '0;
+      lost_full_r  <= 1'b0;
     end else begin
       for (int i = 0; i < QUEUE_DEPTH; i++) begin
+        freed_r[i] <= u_dut.queue_valid_r[i] && freed_now[i];
         if (queue_age_r[i] != '1) queue_age_r[i] <= queue_age_r[i] + AGE_W'(1);
       end
       for (int i = 0; i < ACTIVE_DEPTH; i++) begin
         if (active_age_r[i] != '1) active_age_r[i] <= active_age_r[i] + AGE_W'(1);
       end
-      if (u_dut.push) queue_age_r[u_dut.tail_r] <= '0;
-      if (u_dut.release_job) active_age_r[u_dut.active_tail_r] <= queue_age_r[u_dut.head_r];
-      if (u_dut.flush) begin
-        released_any_r <= 1'b0;
-      end else if (u_dut.release_job) begin
-        released_any_r <= 1'b1;
-        released_seq_r <= queue_trig_seq_r[u_dut.head_r];
-      end else if (stale) begin
-        released_any_r <= 1'b0;
+      if (push) begin
+        freed_r[u_dut.tail_r]     <= 1'b0;
+        queue_age_r[u_dut.tail_r] <= '0;
       end
-      full_r <= (u_dut.count_r == QUEUE_COUNT_W'(QUEUE_DEPTH));
+      if (release_job) active_age_r[u_dut.active_tail_r] <= queue_age_r[u_dut.head_r];
+      lost_full_r <= (u_dut.count_r == QUEUE_COUNT_W'(QUEUE_DEPTH));
     end
   end
 
   // ===========================================================================
-  // Properties
+  // Builder allowance and waits
   // ===========================================================================
-  // queue and active list bounds
-  a_formal_queue_bound :
-  assert property (@(posedge i_clk) !i_rst_n || (u_dut.count_r <= QUEUE_COUNT_W'(QUEUE_DEPTH)));
+  logic  [ QUEUE_DEPTH-1:0] closed_now;
+  logic                     head_may_leave;
+  wait_t                    offer_wait_r;
+  wait_t                    head_wait_r;
+  wait_t [ QUEUE_DEPTH-1:0] close_wait_r;
+  wait_t [ACTIVE_DEPTH-1:0] done_wait_r;
+  cfg_t                     cfg_r;
 
-  a_formal_queue_count :
-  assert property (@(posedge i_clk) !i_rst_n || ($countones(
-      u_dut.queue_valid_r
-  ) == int'(u_dut.count_r)));
+  // a window is closed once the matcher has seen its last crossing closed
+  always_comb begin
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      closed_now[i] = seq_ge(wm_seen_r[1], u_dut.queue_r[i].last_seq) || freed_now[i];
+    end
+  end
+
+  assign head_may_leave = (u_dut.count_r != '0) && (u_dut.head_gone || u_dut.head_closed);
+
+  always_ff @(posedge i_clk) cfg_r <= i_cfg;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      offer_wait_r <= '0;
+      head_wait_r  <= '0;
+      close_wait_r <= '0;
+      done_wait_r  <= '0;
+    end else begin
+      offer_wait_r <= (job_valid && !i_job_ready) ? offer_wait_r + WAIT_W'(1) : '0;
+      head_wait_r  <= (head_may_leave && !release_job && !flush) ? head_wait_r + WAIT_W'(1) : '0;
+      for (int i = 0; i < QUEUE_DEPTH; i++) begin
+        if (!u_dut.queue_valid_r[i] || flush || (release_job && (u_dut.head_r == QUEUE_PTR_W'(i))))
+          close_wait_r[i] <= '0;
+        else if (closed_now[i] && (close_wait_r[i] != '1))
+          close_wait_r[i] <= close_wait_r[i] + WAIT_W'(1);
+      end
+      for (int i = 0; i < ACTIVE_DEPTH; i++) begin
+        if (done_wait_r[i] != '1) done_wait_r[i] <= done_wait_r[i] + WAIT_W'(1);
+      end
+      if (release_job) done_wait_r[u_dut.active_tail_r] <= '0;
+    end
+  end
+
+  // Only the progress proof keeps these. The builder reports done only for
+  // a job it holds in every proof.
+  always_comb
+    a_env_builder_done_held : assume (!i_rst_n || !i_job_done || (u_dut.active_count_r != '0));
+
+  always_comb
+    a_env_progress_ready :
+    assume (!i_rst_n || !job_valid || i_job_ready || (offer_wait_r < WAIT_W'(READY_WAIT - 1)));
+
+  always_comb
+    a_env_progress_done :
+    assume (!i_rst_n || !u_dut.active_valid_r[u_dut.active_head_r] ||
+                   i_job_done || (done_wait_r[u_dut.active_head_r] < WAIT_W'(DONE_WAIT - 1)));
+
+  always_comb
+    a_env_progress_cfg :
+    assume (!i_rst_n || !started_r ||
+                   ((i_cfg.latency == cfg_r.latency) && (i_cfg.window == cfg_r.window)));
+
+  // ===========================================================================
+  // Queue and active list
+  // ===========================================================================
+  always_comb
+    a_formal_queue_bound : assert (!i_rst_n || (u_dut.count_r <= QUEUE_COUNT_W'(QUEUE_DEPTH)));
+
+  always_comb
+    a_formal_queue_count :
+    assert (!i_rst_n || ($countones(u_dut.queue_valid_r) == int'(u_dut.count_r)));
 
   // valid entries are exactly those from head to tail
-  a_formal_queue_tail :
-  assert property (@(posedge i_clk) !i_rst_n || (u_dut.tail_r == QUEUE_PTR_W'(
-      u_dut.head_r + QUEUE_PTR_W'(u_dut.count_r)
-  )));
+  always_comb
+    a_formal_queue_tail :
+    assert (!i_rst_n || (u_dut.tail_r == QUEUE_PTR_W'(u_dut.head_r + QUEUE_PTR_W'(u_dut.count_r))));
 
   for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_queue_range
-    a_formal_queue_range :
-    assert property (@(posedge i_clk) !i_rst_n || (u_dut.queue_valid_r[i] == (QUEUE_COUNT_W'(
+    always_comb
+      a_formal_queue_range :
+      assert (!i_rst_n || (u_dut.queue_valid_r[i] == (QUEUE_COUNT_W'(
         QUEUE_PTR_W'(QUEUE_PTR_W'(i) - u_dut.head_r)
     ) < u_dut.count_r)));
   end
 
-  a_formal_active_bound :
-  assert property (@(posedge i_clk) !i_rst_n ||
-                   (u_dut.active_count_r <= ACTIVE_COUNT_W'(ACTIVE_DEPTH)));
+  always_comb
+    a_formal_active_bound :
+    assert (!i_rst_n || (u_dut.active_count_r <= ACTIVE_COUNT_W'(ACTIVE_DEPTH)));
 
-  a_formal_no_push_full :
-  assert property (@(posedge i_clk) !i_rst_n || !u_dut.push || !u_dut.queue_full);
+  always_comb
+    a_formal_active_tail :
+    assert (!i_rst_n || (u_dut.active_tail_r == ACTIVE_PTR_W'(
+      u_dut.active_head_r + ACTIVE_PTR_W'(u_dut.active_count_r)
+  )));
 
-  // a trigger is lost only when the queue held sixteen entries
-  a_formal_lost_full :
-  assert property (@(posedge i_clk) !i_rst_n || !started_r || !trig_lost || full_r);
-
-  // The builder takes every job within SEQ_SPAN crossings of its trigger.
-  for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_job_taken
-    a_env_job_taken :
-    assume property (@(posedge i_clk) !i_rst_n || !u_dut.queue_valid_r[i] ||
-                     ((now_r.seq - queue_trig_seq_r[i]) < seq_t'(SEQ_SPAN)));
+  for (genvar i = 0; i < ACTIVE_DEPTH; i++) begin : g_active_range
+    always_comb
+      a_formal_active_range :
+      assert (!i_rst_n || (u_dut.active_valid_r[i] == (ACTIVE_COUNT_W'(
+        ACTIVE_PTR_W'(ACTIVE_PTR_W'(i) - u_dut.active_head_r)
+    ) < u_dut.active_count_r)));
   end
 
-  // arrival order along the queue, the inductive form of release order
-  for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_queue_order
+  always_comb a_formal_no_push_full : assert (!i_rst_n || !push || !u_dut.queue_full);
+
+  // a trigger is lost only when the queue is full
+  always_comb a_formal_lost_full : assert (!i_rst_n || !started_r || !trig_lost || lost_full_r);
+
+  // ===========================================================================
+  // Release order
+  // ===========================================================================
+  // Every release carries the arrival number after the previous one, so the
+  // triggers leave in arrival order and each of them once.
+  always_comb
+    a_formal_release_order :
+    assert (!i_rst_n || !release_job || (queue_arrival_r[u_dut.head_r] == release_number_r));
+
+  always_comb
+    a_formal_arrival_count :
+    assert (!i_rst_n || (push_number_r == release_number_r + ARRIVAL_W'(u_dut.count_r)));
+
+  for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_arrival
+    always_comb
+      a_formal_arrival_slot :
+      assert (!i_rst_n || !u_dut.queue_valid_r[i] ||
+                     (queue_arrival_r[i] == release_number_r + ARRIVAL_W'(
+        QUEUE_PTR_W'(QUEUE_PTR_W'(i) - u_dut.head_r)
+    )));
+  end
+
+  always_comb
+    a_formal_release_from_head :
+    assert (!i_rst_n || !job_valid || u_dut.queue_valid_r[u_dut.head_r]);
+
+  // ===========================================================================
+  // Release conditions
+  // ===========================================================================
+  // a job without timeout has its window closed and its window start kept
+  always_comb
+    a_formal_release_closed :
+    assert (!i_rst_n || !job_valid || job.timeout || seq_ge(wm_seen_r[1], u_dut.head.last_seq));
+
+  always_comb
+    a_formal_release_kept :
+    assert (!i_rst_n || !job_valid || job.timeout || !freed_now[u_dut.head_r]);
+
+  always_comb
+    a_formal_wm_seen :
+    assert (!i_rst_n || ((u_dut.wm_min_r == wm_seen_r[1]) && (u_dut.wm_pair_r[0] == wm_seen_r[0])));
+
+  always_comb
+    a_formal_live_seen :
+    assert (!i_rst_n || ((u_dut.live_max_r == live_seen_r[1]) &&
+                                                  (u_dut.live_pair_r[0] == live_seen_r[0])));
+
+  always_comb
+    a_formal_live_lag :
+    assert (!i_rst_n || (seq_ge(
+        live_r, live_seen_r[0]
+    ) && seq_ge(
+        live_seen_r[0], live_seen_r[1]
+    ) && ((now_r.seq - live_seen_r[1]) <= seq_t'(INDEX_DEPTH + 2))));
+
+  always_comb
+    a_formal_live_wm_lag :
+    assert (!i_rst_n || (seq_ge(
+        wm_r, wm_seen_r[0]
+    ) && seq_ge(
+        wm_seen_r[0], wm_seen_r[1]
+    ) && ((now_r.seq - wm_seen_r[1]) <= seq_t'(INDEX_DEPTH + 3)) && seq_ge(
+        wm_r + seq_t'(1), live_r
+    ) && ((now_r.seq - wm_r) <= seq_t'(INDEX_DEPTH + 1))));
+
+  // a window start still needed trails the time base by a few crossings
+  for (genvar k = 1; k < PIPE_STAGES; k++) begin : g_pipe_span
+    seq_t stage_first;
+
+    if (k == 1) begin : g_split
+      assign stage_first = u_dut.split_r.first_seq;
+    end else if (k == 2) begin : g_sub
+      assign stage_first = u_dut.sub_r.first_seq;
+    end else begin : g_entry
+      assign stage_first = u_dut.entry_r.first.seq;
+    end
+
+    always_comb
+      a_formal_pipe_span :
+      assert (!i_rst_n || !u_dut.pipe_valid_r[k] ||
+                     ((now_r.seq - stage_first) <= seq_t'(MAX_LATENCY + k + 1)));
+  end
+
+  always_comb
+    a_formal_sample_span :
+    assert (!i_rst_n || !u_dut.pipe_valid_r[0] ||
+                   ((now_r.seq - u_dut.sample_r.first_seq) <= seq_t'(MAX_LATENCY + 1)));
+
+  for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_queue_span
+    always_comb
+      a_formal_queue_span :
+      assert (!i_rst_n || !u_dut.queue_valid_r[i] ||
+                     u_dut.queue_gone_r[i] || ((now_r.seq - u_dut.queue_r[i].first.seq) <=
+                                               seq_t'(FRESH_SPAN)));
+  end
+
+  // a freed window start is marked gone, or is still plainly before live
+  for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_freed
+    always_comb
+      a_formal_freed_seen :
+      assert (!i_rst_n || !u_dut.queue_valid_r[i] || !freed_r[i] ||
+                     u_dut.queue_gone_r[i] ||
+                     ((live_seen_r[1] - u_dut.queue_r[i].first.seq - seq_t'(1)) <
+                      seq_t'(FRESH_SPAN)));
+  end
+
+  // ===========================================================================
+  // Progress
+  // ===========================================================================
+  // A head that may leave waits only for the builder or the active list.
+  always_comb
+    a_formal_head_blocked :
+    assert (!i_rst_n || !head_may_leave || release_job || flush ||
+                   !i_job_ready || u_dut.active_full);
+
+  // Within the builder allowance the head leaves within HEAD_WAIT cycles,
+  // and every trigger within CLOSE_WAIT cycles of its window closing.
+  always_comb a_formal_head_wait : assert (!i_rst_n || (head_wait_r <= WAIT_W'(HEAD_WAIT)));
+
+  for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_close_wait
+    always_comb a_formal_close_wait : assert (!i_rst_n || (close_wait_r[i] <= WAIT_W'(CLOSE_WAIT)));
+  end
+
+  // Each trigger has a budget of cycles left before its bound, made of what
+  // the head has left and a full head wait for each trigger ahead of it.
+  for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_close_budget
     localparam logic [QUEUE_PTR_W-1:0] NEXT = QUEUE_PTR_W'(i + 1);
 
-    a_formal_queue_order :
-    assert property (@(posedge i_clk) !i_rst_n || !u_dut.queue_valid_r[i] ||
-                     !u_dut.queue_valid_r[NEXT] || (u_dut.head_r == NEXT) || seq_ge(
-        queue_trig_seq_r[NEXT], queue_trig_seq_r[i]
-    ));
+    logic [QUEUE_PTR_W-1:0] position;
 
-    a_formal_queue_arrived :
-    assert property (@(posedge i_clk) !i_rst_n || !u_dut.queue_valid_r[i] || seq_ge(
-        arrival_r[PIPE_STAGES-1], queue_trig_seq_r[i]
-    ));
+    assign position = QUEUE_PTR_W'(i) - u_dut.head_r;
 
+    always_comb
+      a_formal_close_budget :
+      assert (!i_rst_n || !u_dut.queue_valid_r[i] ||
+                     ((int'(close_wait_r[i]) + HEAD_WAIT - int'(head_wait_r) +
+                       int'(position) * (HEAD_WAIT + 1)) <= CLOSE_WAIT));
+
+    always_comb
+      a_formal_close_freed :
+      assert (!i_rst_n || !u_dut.queue_valid_r[i] || !freed_r[i] || !seq_ge(
+          u_dut.queue_r[i].first.seq, live_seen_r[1]
+      ));
+
+    always_comb
+      a_formal_close_start :
+      assert (!i_rst_n || !u_dut.queue_valid_r[i] || closed_now[i] || (close_wait_r[i] == '0));
+
+    // with TRG_CFG held, windows close in arrival order
+    always_comb
+      a_formal_close_order :
+      assert (!i_rst_n || !u_dut.queue_valid_r[i] ||
+                     !u_dut.queue_valid_r[NEXT] || (u_dut.head_r == NEXT) ||
+                     (((u_dut.queue_r[NEXT].first.seq - u_dut.queue_r[i].first.seq) <=
+                       seq_t'(FRESH_SPAN)) && ((u_dut.queue_r[NEXT].last_seq -
+                                                u_dut.queue_r[i].last_seq) <= seq_t'(FRESH_SPAN))));
+
+    always_comb
+      a_formal_close_window :
+      assert (!i_rst_n || !u_dut.queue_valid_r[i] ||
+                     ((u_dut.queue_r[i].last_seq == u_dut.queue_r[i].first.seq +
+                       seq_t'(cfg_r.window - WINDOW_W'(1))) &&
+                      ((now_r.seq - seq_t'(cfg_r.latency) - u_dut.queue_r[i].first.seq) <=
+                       seq_t'(LIVE_LAG) + seq_t'(close_wait_r[i]))));
   end
 
-  for (genvar k = 0; k < PIPE_STAGES; k++) begin : g_arrival
-    a_formal_arrival_now :
-    assert property (@(posedge i_clk) !i_rst_n || ((now_r.seq - arrival_r[k]) <= seq_t'(k + 1)));
+  // window starts along the pipeline and behind the newest queued trigger
+  seq_t [PIPE_STAGES-1:0] stage_first;
+  seq_t                   tail_first;
 
-    if (k > 0) begin : g_order
-      a_formal_arrival_order :
-      assert property (@(posedge i_clk) !i_rst_n || seq_ge(arrival_r[k-1], arrival_r[k]));
+  assign stage_first[0] = u_dut.sample_r.first_seq;
+  assign stage_first[1] = u_dut.split_r.first_seq;
+  assign stage_first[2] = u_dut.sub_r.first_seq;
+  assign stage_first[3] = u_dut.entry_r.first.seq;
+  assign tail_first     = u_dut.queue_r[u_dut.tail_r-QUEUE_PTR_W'(1)].first.seq;
+
+  for (genvar k = 0; k < PIPE_STAGES; k++) begin : g_close_stage
+    always_comb
+      a_formal_close_tail :
+      assert (!i_rst_n || !u_dut.pipe_valid_r[k] ||
+                     (u_dut.count_r == '0) ||
+                     ((stage_first[k] - tail_first) <= seq_t'(FRESH_SPAN)));
+
+    for (genvar j = k + 1; j < PIPE_STAGES; j++) begin : g_older
+      always_comb
+        a_formal_close_stages :
+        assert (!i_rst_n || !u_dut.pipe_valid_r[k] ||
+                       !u_dut.pipe_valid_r[j] ||
+                       ((stage_first[k] - stage_first[j]) <= seq_t'(FRESH_SPAN)));
     end
   end
 
-  a_formal_released_head :
-  assert property (@(posedge i_clk) !i_rst_n || !released_any_r || (u_dut.count_r == '0) || seq_ge(
-      queue_trig_seq_r[u_dut.head_r], released_seq_r
-  ));
+  always_comb
+    a_formal_close_entry :
+    assert (!i_rst_n || !u_dut.pipe_valid_r[3] ||
+                   ((u_dut.entry_r.last_seq == u_dut.entry_r.first.seq +
+                     seq_t'(cfg_r.window - WINDOW_W'(1))) &&
+                    ((now_r.seq - seq_t'(cfg_r.latency) - u_dut.entry_r.first.seq) <=
+                     seq_t'(PIPE_STAGES))));
 
-  a_formal_released_span :
-  assert property (@(posedge i_clk) !i_rst_n || !released_any_r ||
-                   ((now_r.seq - released_seq_r) <= seq_t'(SEQ_SPAN)));
+  // the three stages that still carry the trigger crossing
+  for (genvar k = 0; k < PIPE_STAGES - 1; k++) begin : g_close_pipe
+    logic [LATENCY_W-1:0] latency;
+    logic [WIN_IDX_W-1:0] last_idx;
+    seq_t                 trigger_seq;
 
-  a_formal_released_arrival :
-  assert property (@(posedge i_clk) !i_rst_n || !released_any_r || seq_ge(
-      arrival_r[PIPE_STAGES-1], released_seq_r
-  ));
+    if (k == 0) begin : g_sample
+      assign latency     = u_dut.sample_r.latency;
+      assign last_idx    = u_dut.sample_r.last_idx;
+      assign trigger_seq = u_dut.sample_r.xing.seq;
+    end else if (k == 1) begin : g_split
+      assign latency     = u_dut.split_r.latency;
+      assign last_idx    = u_dut.split_r.last_idx;
+      assign trigger_seq = u_dut.split_r.xing.seq;
+    end else begin : g_sub
+      assign latency     = u_dut.sub_r.latency;
+      assign last_idx    = u_dut.sub_r.last_idx;
+      assign trigger_seq = u_dut.sub_r.xing.seq;
+    end
 
-  // release in arrival order, and only once the window is closed or gone
-  a_formal_release_order :
-  assert property (@(posedge i_clk) !i_rst_n || !u_dut.release_job || !released_any_r || seq_ge(
-      queue_trig_seq_r[u_dut.head_r], released_seq_r
-  ));
+    always_comb
+      a_formal_close_pipe :
+      assert (!i_rst_n || !u_dut.pipe_valid_r[k] ||
+              ((latency == cfg_r.latency) &&
+               (last_idx == WIN_IDX_W'(cfg_r.window - WINDOW_W'(1))) &&
+               (stage_first[k] == trigger_seq - seq_t'(latency)) &&
+               ((now_r.seq - trigger_seq) <= seq_t'(k + 1))));
+  end
 
-  a_formal_release_from_head :
-  assert property (@(posedge i_clk) !i_rst_n || !job_valid || u_dut.queue_valid_r[u_dut.head_r]);
+  always_comb
+    a_formal_close_last :
+    assert (!i_rst_n || !u_dut.pipe_valid_r[2] ||
+            (u_dut.sub_r.last_seq == u_dut.sub_r.first_seq + seq_t'(u_dut.sub_r.last_idx)));
 
-  a_formal_release_closed :
-  assert property (@(posedge i_clk) !i_rst_n || !job_valid || job.timeout || seq_ge(
-      u_dut.wm_min_r, u_dut.head.last_seq
-  ));
+  // the builder allowance as state
+  always_comb a_formal_offer_wait : assert (!i_rst_n || (offer_wait_r < WAIT_W'(READY_WAIT)));
 
-  // the hold covers every window start still needed
-  for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_queue_hold
-    a_formal_hold_queue :
-    assert property (@(posedge i_clk) !i_rst_n || !u_dut.queue_valid_r[i] ||
-                     u_dut.queue_gone_r[i] || (int'(queue_age_r[i]) < HOLD_LAG) ||
-                     (hold_valid && seq_ge(
-        u_dut.queue_r[i].first.seq, hold_seq
+  for (genvar i = 0; i < ACTIVE_DEPTH; i++) begin : g_done_wait
+    localparam logic [ACTIVE_PTR_W-1:0] NEXT = ACTIVE_PTR_W'(i + 1);
+
+    always_comb
+      a_formal_done_wait :
+      assert (!i_rst_n || !u_dut.active_valid_r[i] || (done_wait_r[i] < WAIT_W'(DONE_WAIT)));
+
+    // older jobs have waited longer
+    always_comb
+      a_formal_done_order :
+      assert (!i_rst_n || !u_dut.active_valid_r[i] ||
+                     !u_dut.active_valid_r[NEXT] || (u_dut.active_head_r == NEXT) ||
+                     (done_wait_r[i] > done_wait_r[NEXT]));
+  end
+
+  // A full active list was filled by the release that made the head, and
+  // otherwise the head waits for the builder to take its offer.
+  always_comb
+    a_formal_wait_full :
+    assert (!i_rst_n || !u_dut.active_full || (head_wait_r <=
+                   done_wait_r[u_dut.active_tail_r-ACTIVE_PTR_W'(1)]));
+
+  always_comb
+    a_formal_wait_offer :
+    assert (!i_rst_n || u_dut.active_full ||
+                   (head_wait_r <= offer_wait_r + WAIT_W'(DONE_WAIT - 1)));
+
+  // ===========================================================================
+  // Hold
+  // ===========================================================================
+  // The hold is at or before every window start still needed, from the
+  // second cycle after its trigger was sampled.
+  always_comb
+    a_formal_hold_split :
+    assert (!i_rst_n || !u_dut.pipe_valid_r[1] || (hold_valid && seq_ge(
+        u_dut.split_r.first_seq, hold_seq
     )));
+
+  always_comb
+    a_formal_hold_sub :
+    assert (!i_rst_n || !u_dut.pipe_valid_r[2] || (hold_valid && seq_ge(
+        u_dut.sub_r.first_seq, hold_seq
+    )));
+
+  always_comb
+    a_formal_hold_entry :
+    assert (!i_rst_n || !u_dut.pipe_valid_r[3] || (hold_valid && seq_ge(
+        u_dut.entry_r.first.seq, hold_seq
+    )));
+
+  for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_queue_hold
+    always_comb
+      a_formal_hold_queue :
+      assert (!i_rst_n || !u_dut.queue_valid_r[i] || u_dut.queue_gone_r[i] || (hold_valid && seq_ge(
+          u_dut.queue_r[i].first.seq, hold_seq
+      )));
   end
 
   for (genvar i = 0; i < ACTIVE_DEPTH; i++) begin : g_active_hold
-    a_formal_hold_active :
-    assert property (@(posedge i_clk) !i_rst_n || !u_dut.active_valid_r[i] ||
-                     !u_dut.active_need_r[i] || (int'(active_age_r[i]) < HOLD_LAG) ||
-                     (hold_valid && seq_ge(
-        u_dut.active_seq_r[i], hold_seq
-    )));
+    always_comb
+      a_formal_hold_active :
+      assert (!i_rst_n || !u_dut.active_valid_r[i] ||
+                     !u_dut.active_need_r[i] || (hold_valid && seq_ge(
+          u_dut.active_seq_r[i], hold_seq
+      )));
   end
 
-  // reach of the bounded hold run
+  // window starts in the tree, the recent registers and the active list
+  // trail the time base by a few crossings, so every comparison of the tree
+  // is an ordering
+  for (genvar n = 1; n < HOLD_LEAVES; n++) begin : g_hold_tree
+    always_comb
+      a_formal_hold_tree_span :
+      assert (!i_rst_n || !u_dut.tree_r[n].valid ||
+              ((now_r.seq - u_dut.tree_r[n].seq) <= seq_t'(FRESH_SPAN)));
+  end
+
+  // a recent register holds triggers sampled in its own period only
+  localparam int RECENT_PERIOD = 2 ** $clog2(PIPE_STAGES + HOLD_LAG);
+
+  seq_t recent_new_reach;
+  seq_t recent_old_reach;
+
+  assign recent_new_reach = seq_t'(MAX_LATENCY + 2) + seq_t'(u_dut.recent_count_r);
+  assign recent_old_reach = recent_new_reach + seq_t'(RECENT_PERIOD);
+
+  always_comb
+    a_formal_hold_recent_span :
+    assert (!i_rst_n || ((!u_dut.recent_new_r.valid ||
+                          ((now_r.seq - u_dut.recent_new_r.seq) <= recent_new_reach)) &&
+                         (!u_dut.recent_old_r.valid ||
+                          ((now_r.seq - u_dut.recent_old_r.seq) <= recent_old_reach))));
+
+  for (genvar i = 0; i < ACTIVE_DEPTH; i++) begin : g_hold_active_span
+    always_comb
+      a_formal_hold_active_span :
+      assert (!i_rst_n || !u_dut.active_valid_r[i] || !u_dut.active_need_r[i] ||
+              ((now_r.seq - u_dut.active_seq_r[i]) <= seq_t'(FRESH_SPAN)));
+  end
+
+  // ===========================================================================
+  // Reach of the bounded runs
+  // ===========================================================================
+  c_lost_full :
+  cover property (@(posedge i_clk) i_rst_n && trig_lost);
+
+  c_timeout :
+  cover property (@(posedge i_clk) i_rst_n && release_job && job.timeout);
+
+  // a released window running across the end of the index
+  c_index_wrap :
+  cover property (@(posedge i_clk) i_rst_n && release_job && !job.timeout &&
+                  ((int'(job.first.slot) + int'(job.last_idx)) >= INDEX_DEPTH));
+
+  c_active_full :
+  cover property (@(posedge i_clk) i_rst_n && head_may_leave && u_dut.active_full);
+
   c_hold_queue :
   cover property (@(posedge i_clk) i_rst_n && u_dut.queue_valid_r[0] && !u_dut.queue_gone_r[0] &&
                   (int'(queue_age_r[0]) >= HOLD_LAG));
@@ -311,6 +710,6 @@ module dmp_fv_trigger_matcher
                   (int'(active_age_r[0]) >= HOLD_LAG));
 
   logic unused_outputs;
-  assign unused_outputs = ^{job, late_inc};
+  assign unused_outputs = ^{late_inc, cfg_r};
 
 endmodule
