@@ -415,7 +415,9 @@ module dmp_eoc
 
   a_beat_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_valid && !i_ready) |=> (o_valid && $stable({o_data, o_ctrl, o_first})));
+    (o_valid && !i_ready) |=> (o_valid && $stable(
+      {o_data, o_ctrl, o_first}
+  )));
 
   a_first_beat_after_reset :
   assert property (@(posedge i_clk) (o_valid && !$past(o_valid)) |-> o_first);
@@ -423,7 +425,9 @@ module dmp_eoc
   if (BUILD == BUILD_SMALL) begin : g_beat_checks
     a_second_beat :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_valid && i_ready && o_first) |=> (o_valid && !o_first && $stable(o_ctrl)));
+      (o_valid && i_ready && o_first) |=> (o_valid && !o_first && $stable(
+        o_ctrl
+    )));
 
     a_next_word :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -477,11 +481,11 @@ module dmp_eoc
      apb_free_r >= APB_COUNT_W'(HIST_READ_CYCLES - 1)) |-> o_pready);
 
   // injection, INJ_CFG as taken by an accepted START
-  logic                  inj_last_r;
-  logic                  inj_rise;
-  logic [INJ_TIME_W-1:0] inj_high_r;
-  logic [INJ_TIME_W-1:0] inj_gap_r;
-  inj_cfg_t              inj_run_r;
+  logic                      inj_last_r;
+  logic                      inj_rise;
+  logic     [INJ_TIME_W-1:0] inj_high_r;
+  logic     [INJ_TIME_W-1:0] inj_gap_r;
+  inj_cfg_t                  inj_run_r;
 
   assign inj_rise = o_inj && !inj_last_r;
 
@@ -520,8 +524,9 @@ module dmp_eoc
     (!o_inj && inj_high_r != '0) |-> (inj_high_r == inj_run_r.width));
 
   a_inj_period :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (inj_rise && $past(inj_stat.busy)) |-> (inj_gap_r == inj_run_r.period));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (inj_rise && $past(
+      inj_stat.busy
+  )) |-> (inj_gap_r == inj_run_r.period));
 `endif
 
 endmodule
