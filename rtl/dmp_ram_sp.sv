@@ -161,10 +161,9 @@ module dmp_ram_sp #(
   a_wdata_known :
   assert property (@(posedge i_clk) (i_ce === 1'b1 && i_we === 1'b1) |-> !$isunknown(i_wdata));
 
-  if (DEPTH < 2 ** ADDR_W) begin : g_addr_check
-    a_addr_in_range :
-    assert property (@(posedge i_clk) (i_ce === 1'b1) |-> (int'(i_addr) < DEPTH));
-  end
+  // Addresses past DEPTH read zero. The wrapper cannot tell reset cycles, in
+  // which parents may drive any address, so the range is asserted by each
+  // parent out of reset (dmp_slot_store checks every slot it is given).
 `endif
 
 endmodule
