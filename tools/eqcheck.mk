@@ -6,17 +6,21 @@ EQCHECK        := eqcheck
 EQ_BUDGET      ?= 1800
 EQ_THREADS     ?= 2
 EQ_FAULT       ?=
+EQ_GOLDEN_X    ?= free
 
 # -----------------------------------------------------------------------------
 # Proof runs
 # -----------------------------------------------------------------------------
 # Each spec is name:top:build_enum:file_list:netlist:stages. The reference is
 # written from the RTL with the same libraries as synthesis, so the macros
-# stay cells and are compared at their pins. With EQ_FAULT set, a copy of each
+# stay cells and are compared at their pins. Under EQ_GOLDEN_X=free the netlist
+# has to agree whatever an x of the RTL holds; dont_care is the weaker claim
+# that an x may take any value. With EQ_FAULT set, a copy of each
 # netlist with one output port inverted must then be found to differ.
 # $(call eqcheck_run,out_dir,specs)
 eqcheck_run = python3 tools/eqcheck_run.py --out $(1) --summary $(1)/summary.txt \
-	--gatesyn $(SYNTH) --eqcheck $(EQCHECK) --budget $(EQ_BUDGET) --threads $(EQ_THREADS) $(if $(EQ_FAULT),--fault) \
+	--gatesyn $(SYNTH) --eqcheck $(EQCHECK) --budget $(EQ_BUDGET) --threads $(EQ_THREADS) --golden-x $(EQ_GOLDEN_X) \
+	$(if $(EQ_FAULT),--fault) \
 	$(addprefix --lib ,$(SYNTH_LIBS) $(SYNTH_MACROS)) $(foreach spec,$(2),--run '$(spec)')
 
 # -----------------------------------------------------------------------------

@@ -13,7 +13,7 @@ import subprocess
 import sys
 import time
 
-# Findings of the reference where an x of the RTL may take any value
+# Findings of the reference that leave values of the RTL open
 X_FINDINGS = {"x", "undriven", "full_case", "parallel_case"}
 
 # Findings that make the reference unusable or need settings not given here
@@ -34,6 +34,8 @@ def parse_args():
     )
     parser.add_argument("--lib", action="append", default=[], help="Liberty file")
     parser.add_argument("--clock", default="i_clk")
+    parser.add_argument("--golden-x", choices=("free", "dont_care"), default="free",
+                        help="free: the netlist must agree whatever an x of the RTL holds")
     parser.add_argument("--budget", type=int, default=1800, help="seconds per run")
     parser.add_argument("--threads", type=int, default=2)
     parser.add_argument("--gatesyn", default="gatesyn")
@@ -145,7 +147,7 @@ def quoted(items):
     return "[" + ", ".join("'" + item + "'" for item in items) + "]"
 
 
-def write_job(args, run, work_dir, x_findings, name="job", netlist="in/net.v"):
+def write_job(args, run, work_dir, name="job", netlist="in/net.v"):
     lines = [
         "input_paths:",
         "  - ['in/ref.v', 'in/ref.v.boxes']",
@@ -154,7 +156,7 @@ def write_job(args, run, work_dir, x_findings, name="job", netlist="in/net.v"):
         f"verilog_design2_top: '{run['top']}'",
         "liberty_files: " + quoted(args.lib),
         "mode: replace",
-        "golden_x: " + ("dont_care" if x_findings else "free"),
+        "golden_x: " + args.golden_x,
         "coarse_cells: true",
         "clock: " + quoted([args.clock]),
         f"report_json: '{name}.json'",
@@ -203,10 +205,10 @@ def prove(args, spec):
             supply = copy_netlist(netlists[0], os.path.join(in_dir, "net.v"), run["top"])
             if run["stages"]:
                 shutil.copytree(run["stages"], os.path.join(in_dir, "stages"), symlinks=False)
-            write_job(args, run, work_dir, x_findings)
+            write_job(args, run, work_dir)
             log.write(f"netlist {netlists[0]}\n")
             log.write(f"supply ports taken out {supply}\n")
-            log.write(f"x findings {x_findings}\n")
+            log.write(f"findings that leave values open {x_findings}\n")
             began = time.monotonic()
             status, result["detail"] = check(args, work_dir, "job", log)
             result["exit"] = status
@@ -217,7 +219,7 @@ def prove(args, spec):
             if args.fault and passed:
                 planted = plant_fault(os.path.join(in_dir, "net.v"), os.path.join(in_dir, "fault.v"))
                 log.write(f"planted fault: {planted}\n")
-                write_job(args, run, work_dir, x_findings, "fault", "in/fault.v")
+                write_job(args, run, work_dir, "fault", "in/fault.v")
                 fault_status, fault_detail = check(args, work_dir, "fault", log)
                 result["fault"] = f"exit {fault_status}"
                 if fault_status != 1 or not fault_detail.startswith("NOT-EQUIVALENT"):
