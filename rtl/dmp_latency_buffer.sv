@@ -289,8 +289,15 @@ module dmp_latency_buffer
 
   typedef logic [$clog2(NEXT_CHOICES)-1:0] choice_t;
 
+  // slot bits that address the padded copy of the stream bits
+  localparam int WORD_ADDR_W = (INDEX_DEPTH / SLOTS_PER_WORD > 1) ?
+      $clog2(INDEX_DEPTH / SLOTS_PER_WORD) : 1;
+  localparam int FLAT_W = (INDEX_DEPTH > 1) ? $clog2(INDEX_DEPTH) : 1;
+  localparam int LOOK_W = (BUILD == BUILD_LARGE) ? WORD_ADDR_W + SLOT_SUB_W : FLAT_W;
+
   xing_t                    live_r;
   logic                     close_stream;
+  logic  [ 2**LOOK_W-1:0]   stream_read;
   xing_t [NEXT_CHOICES-1:0] next_live;
   logic  [NEXT_CHOICES-1:0] next_stored;
   logic  [NEXT_CHOICES-1:0] next_stream;
@@ -302,14 +309,13 @@ module dmp_latency_buffer
   // and only narrows the select.
   if (BUILD == BUILD_LARGE) begin : g_stream_packed
     localparam int WORDS = INDEX_DEPTH / SLOTS_PER_WORD;
-    localparam int WORD_ADDR_W = (WORDS > 1) ? $clog2(WORDS) : 1;
     localparam int READ_WORDS = 2 ** WORD_ADDR_W;
     localparam int READ_SUBS = 2 ** SLOT_SUB_W;
 
     typedef logic [READ_SUBS-1:0] subs_t;
 
     logic  [     WORDS-1:0][SLOTS_PER_WORD-1:0] stream_r;
-    subs_t [READ_WORDS-1:0]                     stream_read;
+    subs_t [READ_WORDS-1:0]                     stream_words;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -320,20 +326,13 @@ module dmp_latency_buffer
     end
 
     always_comb begin
-      stream_read = '0;
-      for (int word = 0; word < WORDS; word++) stream_read[word] = subs_t'(stream_r[word]);
+      stream_words = '0;
+      for (int word = 0; word < WORDS; word++) stream_words[word] = subs_t'(stream_r[word]);
     end
 
-    for (genvar choice = 0; choice < NEXT_CHOICES; choice++) begin : g_lookup
-      assign next_stored[choice] = stream_read[next_live[choice].slot[SLOT_SUB_W+:WORD_ADDR_W]]
-                                              [next_live[choice].slot[SLOT_SUB_W-1:0]];
-    end
+    assign stream_read = stream_words;
   end else begin : g_stream_flat
-    localparam int FLAT_W = (INDEX_DEPTH > 1) ? $clog2(INDEX_DEPTH) : 1;
-    localparam int READ_SLOTS = 2 ** FLAT_W;
-
     logic [INDEX_DEPTH-1:0] stream_r;
-    logic [ READ_SLOTS-1:0] stream_read;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -343,12 +342,13 @@ module dmp_latency_buffer
       end
     end
 
-    assign stream_read = READ_SLOTS'(stream_r);
+    localparam int READ_SLOTS = 2 ** LOOK_W;
 
-    for (genvar choice = 0; choice < NEXT_CHOICES; choice++) begin : g_lookup
-      assign next_stored[choice] = stream_read[next_live[choice].slot[FLAT_W-1:0]];
-    end
+    assign stream_read = READ_SLOTS'(stream_r);
   end
+
+  assign next_stored[NEXT_STAY] = stream_read[next_live[NEXT_STAY].slot[LOOK_W-1:0]];
+  assign next_stored[NEXT_STEP] = stream_read[next_live[NEXT_STEP].slot[LOOK_W-1:0]];
 
   // a close in this cycle writes the bit looked up for the next
   for (genvar choice = 0; choice < NEXT_CHOICES; choice++) begin : g_next_stream
@@ -389,6 +389,7 @@ module dmp_latency_buffer
   logic                                rq_empty;
   read_req_t                           rq_head;
   logic                                rq_pop;
+  logic                                request_push;
   logic      [$clog2(REQ_DEPTH+1)-1:0] rq_count;
 
   dmp_fifo #(
@@ -397,7 +398,7 @@ module dmp_latency_buffer
   ) u_request_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (i_rq_valid && o_rq_ready),
+      .i_push (request_push),
       .i_data (rq_in),
       .o_full (rq_full),
       .i_pop  (rq_pop),
@@ -406,11 +407,56 @@ module dmp_latency_buffer
       .o_count(rq_count)
   );
 
+  assign request_push   = i_rq_valid && o_rq_ready;
   assign rq_in.req      = i_rq;
   assign rq_in.after    = xing_next(BUILD, INDEX_DEPTH, i_rq.xing);
   assign rq_in.evict_at = i_rq.xing.seq + seq_t'(EVICT_DIST + 1);
   assign rq_head        = rq_out.req;
   assign o_rq_ready     = i_rst_n && !rq_full;
+
+  // The request at the FIFO head keeps the stream bit of its following
+  // crossing in a register, because the lookup behind the FIFO read is too
+  // long for one cycle. The bit is looked up when the request is pushed and
+  // follows every later close of its slot.
+  logic  request_stream;
+  slot_t tail_slot_r;
+  logic  tail_stream_r;
+  logic  tail_stream_nxt;
+  logic  head_stream_r;
+  logic  head_stream_nxt;
+
+  assign request_stream = stream_read[rq_in.after.slot[LOOK_W-1:0]];
+
+  always_comb begin
+    if (request_push) begin
+      tail_stream_nxt = (close_valid_r && (wr_xing_r.slot == rq_in.after.slot)) ?
+                        close_stream : request_stream;
+    end else begin
+      tail_stream_nxt = (close_valid_r && (wr_xing_r.slot == tail_slot_r)) ?
+                        close_stream : tail_stream_r;
+    end
+
+    if (rq_pop || rq_empty) begin
+      head_stream_nxt = tail_stream_nxt;
+    end else begin
+      head_stream_nxt = (close_valid_r && (wr_xing_r.slot == rq_out.after.slot)) ?
+                        close_stream : head_stream_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tail_slot_r   <= slot_first();
+      tail_stream_r <= 1'b0;
+      head_stream_r <= 1'b0;
+    end else begin
+      if (request_push) tail_slot_r <= rq_in.after.slot;
+      tail_stream_r <= tail_stream_nxt;
+      head_stream_r <= head_stream_nxt;
+    end
+  end
+
+  assign next_stored[NEXT_SKIP] = head_stream_r;
 
   // ---------------------------------------------------------------------------
   // Lookup issue
@@ -424,8 +470,6 @@ module dmp_latency_buffer
   logic                               pair_r;
   op_e                                pair_kind_r;
   xing_t                              pair_xing_r;
-  xing_t                              pair_after_r;
-  seq_t                               pair_evict_at_r;
   logic                               pair_keep_r;
   op_t                                s1_r;
   op_t                                s2_r;
@@ -475,13 +519,14 @@ module dmp_latency_buffer
   logic                               free_ok_r;
   logic                               live_stream_r;
 
-  // a request that skips live crossings is the pair or the FIFO head
+  // A request that skips live crossings is at the FIFO head, also while it
+  // waits as the pair, because the head is popped only when it issues.
   assign next_live[NEXT_STAY]     = live_r;
   assign next_live[NEXT_STEP]     = xing_next(BUILD, INDEX_DEPTH, live_r);
-  assign next_live[NEXT_SKIP]     = pair_r ? pair_after_r : rq_out.after;
+  assign next_live[NEXT_SKIP]     = rq_out.after;
   assign next_evict_at[NEXT_STAY] = evict_at_r;
   assign next_evict_at[NEXT_STEP] = evict_at_r + seq_t'(1);
-  assign next_evict_at[NEXT_SKIP] = pair_r ? pair_evict_at_r : rq_out.evict_at;
+  assign next_evict_at[NEXT_SKIP] = rq_out.evict_at;
 
   assign wm_nxt                   = close_valid_r ? wr_xing_r.seq : wm_r;
   assign free_limit_nxt           = wm_r - seq_t'(lag_r);
@@ -613,16 +658,12 @@ module dmp_latency_buffer
       pair_kind_r     <= OP_ANSWER;
       pair_xing_r     <= '0;
       pair_keep_r     <= 1'b0;
-      pair_after_r    <= '0;
-      pair_evict_at_r <= '0;
     end else begin
       if (issue && sel_prefetch) begin
         pair_r          <= 1'b1;
         pair_kind_r     <= sel_kind;
         pair_xing_r     <= sel_xing;
         pair_keep_r     <= sel_keep;
-        pair_after_r    <= rq_out.after;
-        pair_evict_at_r <= rq_out.evict_at;
       end else if (issue) begin
         pair_r <= 1'b0;
       end
@@ -1019,6 +1060,15 @@ module dmp_latency_buffer
   ) && seq_ge(
       free_limit_r, live_r.seq
   ))));
+
+  // stream bit registers of the request FIFO against a direct lookup
+  a_tail_stream :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    tail_stream_r == stream_read[tail_slot_r[LOOK_W-1:0]]);
+
+  a_head_stream :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !rq_empty |-> (head_stream_r == stream_read[rq_out.after.slot[LOOK_W-1:0]]));
 
   a_chain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
