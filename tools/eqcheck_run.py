@@ -24,7 +24,7 @@ SUPPLY_PORTS = {"VDD", "VSS", "VPWR", "VGND"}
 
 
 def parse_args():
-    parser = argparse.ArgumentParser(description=__doc__)
+    parser = argparse.ArgumentParser(description="Prove netlists equal to their RTL.")
     parser.add_argument("--out", required=True, help="work folder of all runs")
     parser.add_argument(
         "--run",
@@ -106,8 +106,8 @@ def copy_netlist(source, target, top):
         kept = ", ".join(port for port in ports if port not in SUPPLY_PORTS)
         text = text[:header.start(1)] + kept + text[header.end(1):]
         for port in supply:
-            text, count = re.subn(r"^\s*(input|output|inout|wire|supply0|supply1)\s+"
-                                  + port + r"\s*;\s*\n", "", text, flags=re.M)
+            text = re.sub(r"^\s*(input|output|inout|wire|supply0|supply1)\s+" + port
+                          + r"\s*;\s*\n", "", text, flags=re.M)
             if re.search(r"\b" + port + r"\b", text):
                 raise RunError(f"supply port {port} is connected in the netlist")
 
