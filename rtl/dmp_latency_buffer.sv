@@ -60,7 +60,7 @@ module dmp_latency_buffer
   localparam int MAX_COUNT = (RING_DEPTH <= 2 ** COUNT_W) ? RING_DEPTH - 1 : 2 ** COUNT_W - 1;
   localparam int EVICT_DIST = INDEX_DEPTH - EVICT_GUARD;
   localparam int WQ_DEPTH = 2;
-  localparam int REQ_DEPTH = 2;
+  localparam int REQ_DEPTH = 2;  // head and tail registers
   localparam int DESC_DEPTH = 4;
   localparam int JOB_DEPTH = 4;
   localparam int LAG_W = $clog2(MAX_LATENCY + 2 ** WINDOW_W);
@@ -376,87 +376,70 @@ module dmp_latency_buffer
   // ---------------------------------------------------------------------------
   // Each request also carries the live crossing and the eviction limit that
   // it leaves behind if it skips live crossings, to keep the adds off the
-  // issue path.
+  // issue path. The stream bit of that crossing is looked up at the push and
+  // follows every later close of its slot, because the lookup does not fit
+  // behind the FIFO read.
   typedef struct packed {
     read_req_t req;
     xing_t     after;
     seq_t      evict_at;
+    logic      stream;
   } rq_entry_t;
 
-  rq_entry_t                           rq_in;
-  rq_entry_t                           rq_out;
-  logic                                rq_full;
-  logic                                rq_empty;
-  read_req_t                           rq_head;
-  logic                                rq_pop;
-  logic                                request_push;
-  logic      [$clog2(REQ_DEPTH+1)-1:0] rq_count;
+  typedef logic [$clog2(REQ_DEPTH+1)-1:0] rq_count_t;
 
-  dmp_fifo #(
-      .WIDTH($bits(rq_entry_t)),
-      .DEPTH(REQ_DEPTH)
-  ) u_request_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (request_push),
-      .i_data (rq_in),
-      .o_full (rq_full),
-      .i_pop  (rq_pop),
-      .o_data (rq_out),
-      .o_empty(rq_empty),
-      .o_count(rq_count)
-  );
+  rq_entry_t rq_in;
+  rq_entry_t rq_out;
+  rq_entry_t rq_tail_r;
+  rq_entry_t rq_tail_nxt;
+  rq_entry_t rq_head_nxt;
+  rq_count_t rq_count_r;
+  logic      rq_full;
+  logic      rq_empty;
+  read_req_t rq_head;
+  logic      rq_pop;
+  logic      request_push;
 
   assign request_push   = i_rq_valid && o_rq_ready;
   assign rq_in.req      = i_rq;
   assign rq_in.after    = xing_next(BUILD, INDEX_DEPTH, i_rq.xing);
   assign rq_in.evict_at = i_rq.xing.seq + seq_t'(EVICT_DIST + 1);
-  assign rq_head        = rq_out.req;
-  assign o_rq_ready     = i_rst_n && !rq_full;
+  assign rq_in.stream   = stream_read[rq_in.after.slot[LOOK_W-1:0]];
 
-  // The request at the FIFO head keeps the stream bit of its following
-  // crossing in a register, because the lookup behind the FIFO read is too
-  // long for one cycle. The bit is looked up when the request is pushed and
-  // follows every later close of its slot.
-  logic  request_stream;
-  slot_t tail_slot_r;
-  logic  tail_stream_r;
-  logic  tail_stream_nxt;
-  logic  head_stream_r;
-  logic  head_stream_nxt;
-
-  assign request_stream = stream_read[rq_in.after.slot[LOOK_W-1:0]];
-
+  // The two entries are held as the head and the last request pushed, which
+  // is the second entry when both are in use. The head is a register of its
+  // own, so that no read select lies on the issue path.
   always_comb begin
-    if (request_push) begin
-      tail_stream_nxt = (close_valid_r && (wr_xing_r.slot == rq_in.after.slot)) ?
-                        close_stream : request_stream;
-    end else begin
-      tail_stream_nxt = (close_valid_r && (wr_xing_r.slot == tail_slot_r)) ?
-                        close_stream : tail_stream_r;
+    rq_tail_nxt = request_push ? rq_in : rq_tail_r;
+    if (close_valid_r && (wr_xing_r.slot == rq_tail_nxt.after.slot)) begin
+      rq_tail_nxt.stream = close_stream;
     end
 
-    if (rq_pop || rq_empty) begin
-      head_stream_nxt = tail_stream_nxt;
-    end else begin
-      head_stream_nxt = (close_valid_r && (wr_xing_r.slot == rq_out.after.slot)) ?
-                        close_stream : head_stream_r;
-    end
+    rq_head_nxt = rq_out;
+    if (close_valid_r && (wr_xing_r.slot == rq_out.after.slot)) rq_head_nxt.stream = close_stream;
+    if (rq_pop || rq_empty) rq_head_nxt = rq_tail_nxt;
+  end
+
+  // payload, not reset
+  always_ff @(posedge i_clk) begin
+    rq_tail_r <= rq_tail_nxt;
+    rq_out    <= rq_head_nxt;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tail_slot_r   <= slot_first();
-      tail_stream_r <= 1'b0;
-      head_stream_r <= 1'b0;
+      rq_count_r <= '0;
     end else begin
-      if (request_push) tail_slot_r <= rq_in.after.slot;
-      tail_stream_r <= tail_stream_nxt;
-      head_stream_r <= head_stream_nxt;
+      rq_count_r <= rq_count_r + rq_count_t'(request_push) - rq_count_t'(rq_pop);
     end
   end
 
-  assign next_stored[NEXT_SKIP] = head_stream_r;
+  assign rq_empty   = (rq_count_r == '0);
+  assign rq_full    = (rq_count_r == rq_count_t'(REQ_DEPTH));
+  assign rq_head    = rq_out.req;
+  assign o_rq_ready = i_rst_n && !rq_full;
+
+  assign next_stored[NEXT_SKIP] = rq_out.stream;
 
   // ---------------------------------------------------------------------------
   // Lookup issue
@@ -871,7 +854,7 @@ module dmp_latency_buffer
   assign o_evict_drop   = evict_drop_r;
 
   logic unused_signals;
-  assign unused_signals = ^{i_cfg, wq_full, wq_count, rq_count, desc_full};
+  assign unused_signals = ^{i_cfg, wq_full, wq_count, desc_full};
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -1061,14 +1044,19 @@ module dmp_latency_buffer
       free_limit_r, live_r.seq
   ))));
 
-  // stream bit registers of the request FIFO against a direct lookup
-  a_tail_stream :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    tail_stream_r == stream_read[tail_slot_r[LOOK_W-1:0]]);
+  // request FIFO, with its stream bits against a direct lookup
+  a_request_pop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rq_pop |-> !rq_empty);
 
-  a_head_stream :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !rq_empty |-> (head_stream_r == stream_read[rq_out.after.slot[LOOK_W-1:0]]));
+  a_request_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rq_count_r <= rq_count_t'(REQ_DEPTH));
+
+  a_request_stream :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !rq_empty |-> ((rq_out.stream == stream_read[
+      rq_out.after.slot[LOOK_W-1:0]
+  ]) && (rq_tail_r.stream == stream_read[
+      rq_tail_r.after.slot[LOOK_W-1:0]
+  ])));
 
   a_chain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
