@@ -42,6 +42,7 @@ module dmp_fv_trigger_matcher
   localparam int AGE_W = 3;
   localparam int PIPE_STAGES = 4;
   localparam int HOLD_LEAVES = 2 ** $clog2(QUEUE_DEPTH + ACTIVE_DEPTH);
+  localparam int HOLD_LEVELS = $clog2(HOLD_LEAVES);
   localparam int WAIT_W = 6;
 
   // Builder allowance of the progress proof: an offered job is taken within
@@ -54,6 +55,9 @@ module dmp_fv_trigger_matcher
   // span of live crossings that a window start may trail by before its
   // sticky gone bit is set
   localparam int FRESH_SPAN = 64;
+
+  // crossings that the time base leads a window start found kept
+  localparam int CHECK_SPAN = INDEX_DEPTH + 3;
 
   // crossings that the time base can lead a window start still kept
   localparam int LIVE_LAG = INDEX_DEPTH + 8;
@@ -387,12 +391,14 @@ module dmp_fv_trigger_matcher
 
   always_comb
     a_formal_wm_seen :
-    assert (!i_rst_n || ((u_dut.wm_min_r == wm_seen_r[1]) && (u_dut.wm_pair_r[0] == wm_seen_r[0])));
+    assert (!i_rst_n || ((u_dut.wm_min_r == wm_seen_r[1]) && (u_dut.wm_pair_r[0] == wm_seen_r[0]) &&
+                         (u_dut.wm_pair_r[1] == wm_seen_r[0])));
 
   always_comb
     a_formal_live_seen :
     assert (!i_rst_n || ((u_dut.live_max_r == live_seen_r[1]) &&
-                                                  (u_dut.live_pair_r[0] == live_seen_r[0])));
+                         (u_dut.live_pair_r[0] == live_seen_r[0]) &&
+                         (u_dut.live_pair_r[1] == live_seen_r[0])));
 
   always_comb
     a_formal_live_lag :
@@ -400,7 +406,8 @@ module dmp_fv_trigger_matcher
         live_r, live_seen_r[0]
     ) && seq_ge(
         live_seen_r[0], live_seen_r[1]
-    ) && ((now_r.seq - live_seen_r[1]) <= seq_t'(INDEX_DEPTH + 2))));
+    ) && ((now_r.seq - live_seen_r[1]) <= seq_t'(INDEX_DEPTH + 2)) &&
+        ((now_r.seq - live_seen_r[0]) <= seq_t'(INDEX_DEPTH + 1))));
 
   always_comb
     a_formal_live_wm_lag :
@@ -408,7 +415,8 @@ module dmp_fv_trigger_matcher
         wm_r, wm_seen_r[0]
     ) && seq_ge(
         wm_seen_r[0], wm_seen_r[1]
-    ) && ((now_r.seq - wm_seen_r[1]) <= seq_t'(INDEX_DEPTH + 3)) && seq_ge(
+    ) && ((now_r.seq - wm_seen_r[1]) <= seq_t'(INDEX_DEPTH + 3)) &&
+        ((now_r.seq - wm_seen_r[0]) <= seq_t'(INDEX_DEPTH + 2)) && seq_ge(
         wm_r + seq_t'(1), live_r
     ) && ((now_r.seq - wm_r) <= seq_t'(INDEX_DEPTH + 1))));
 
@@ -435,13 +443,20 @@ module dmp_fv_trigger_matcher
     assert (!i_rst_n || !u_dut.pipe_valid_r[0] ||
                    ((now_r.seq - u_dut.sample_r.first_seq) <= seq_t'(MAX_LATENCY + 1)));
 
+  // A queued window start is checked every second cycle, so one that is not
+  // gone was at or after the live crossing one or two cycles ago.
   for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_queue_span
     always_comb
       a_formal_queue_span :
-      assert (!i_rst_n || !u_dut.queue_valid_r[i] ||
-                     u_dut.queue_gone_r[i] || ((now_r.seq - u_dut.queue_r[i].first.seq) <=
-                                               seq_t'(FRESH_SPAN)));
+      assert (!i_rst_n || !u_dut.queue_valid_r[i] || u_dut.queue_gone_r[i] ||
+              ((now_r.seq - u_dut.queue_r[i].first.seq) <=
+               seq_t'(CHECK_SPAN + 2 - int'(u_dut.check_active_r))));
   end
+
+  always_comb
+    a_formal_entry_span :
+    assert (!i_rst_n || !u_dut.pipe_valid_r[PIPE_STAGES-1] || u_dut.entry_gone_r ||
+            ((now_r.seq - u_dut.entry_r.first.seq) <= seq_t'(CHECK_SPAN)));
 
   // a freed window start is marked gone, or is still plainly before live
   for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_freed
@@ -655,10 +670,12 @@ module dmp_fv_trigger_matcher
   // trail the time base by a few crossings, so every comparison of the tree
   // is an ordering
   for (genvar n = 1; n < HOLD_LEAVES; n++) begin : g_hold_tree
+    localparam int HEIGHT = HOLD_LEVELS - $clog2(n + 1) + 1;
+
     always_comb
       a_formal_hold_tree_span :
       assert (!i_rst_n || !u_dut.tree_r[n].valid ||
-              ((now_r.seq - u_dut.tree_r[n].seq) <= seq_t'(FRESH_SPAN)));
+              ((now_r.seq - u_dut.tree_r[n].seq) <= seq_t'(FRESH_SPAN + HEIGHT)));
   end
 
   // a recent register holds triggers sampled in its own period only
@@ -681,7 +698,222 @@ module dmp_fv_trigger_matcher
     always_comb
       a_formal_hold_active_span :
       assert (!i_rst_n || !u_dut.active_valid_r[i] || !u_dut.active_need_r[i] ||
-              ((now_r.seq - u_dut.active_seq_r[i]) <= seq_t'(FRESH_SPAN)));
+              ((now_r.seq - u_dut.active_seq_r[i]) <=
+               seq_t'(CHECK_SPAN + int'(u_dut.check_active_r))));
+  end
+
+  // ===========================================================================
+  // Hold invariants
+  // ===========================================================================
+  // Each tree node is at or before every leaf that its level saw, kept in a
+  // history of the leaves one to three cycles back. A needed window start is
+  // in that history once old enough, or else in one of the recent registers,
+  // which the harness follows with a bit per trigger.
+  localparam int TREE_AGE_W = 3;
+  localparam int STAGE_AGE = PIPE_STAGES;
+
+  typedef logic [TREE_AGE_W-1:0] tree_age_t;
+
+  logic [HOLD_LEVELS:1][HOLD_LEAVES-1:0] hist_valid_r;
+  seq_t [HOLD_LEVELS:1][HOLD_LEAVES-1:0] hist_seq_r;
+  logic                                  roll;
+
+  assign roll = (u_dut.recent_count_r == '1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hist_valid_r <= '0;
+    end else begin
+      for (int l = 0; l < HOLD_LEAVES; l++) hist_valid_r[1][l] <= u_dut.leaves[l].valid;
+      for (int h = 2; h <= HOLD_LEVELS; h++) hist_valid_r[h] <= hist_valid_r[h-1];
+    end
+    for (int l = 0; l < HOLD_LEAVES; l++) hist_seq_r[1][l] <= u_dut.leaves[l].seq;
+    for (int h = 2; h <= HOLD_LEVELS; h++) hist_seq_r[h] <= hist_seq_r[h-1];
+  end
+
+  // recent register of every trigger in the pipeline, the queue and the list
+  logic      [ PIPE_STAGES-1:1]                  stage_new_r;
+  logic      [ PIPE_STAGES-1:1]                  stage_old_r;
+  logic      [ QUEUE_DEPTH-1:0]                  queue_new_r;
+  logic      [ QUEUE_DEPTH-1:0]                  queue_old_r;
+  tree_age_t [ QUEUE_DEPTH-1:0]                  queue_tree_age_r;
+  logic      [ACTIVE_DEPTH-1:0]                  active_new_r;
+  logic      [ACTIVE_DEPTH-1:0]                  active_old_r;
+  tree_age_t [ACTIVE_DEPTH-1:0]                  active_tree_age_r;
+  tree_age_t [ACTIVE_DEPTH-1:0]                  active_moved_r;
+  logic      [ACTIVE_DEPTH-1:0][QUEUE_PTR_W-1:0] active_source_r;
+
+  function automatic tree_age_t age_step(tree_age_t age);
+    return (age >= tree_age_t'(HOLD_LEVELS)) ? tree_age_t'(HOLD_LEVELS) : age + tree_age_t'(1);
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_new_r       <= '0;
+      stage_old_r       <= '0;
+      queue_new_r       <= '0;
+      queue_old_r       <= '0;
+      queue_tree_age_r  <= '0;
+      active_new_r      <= '0;
+      active_old_r      <= '0;
+      active_tree_age_r <= '0;
+      active_moved_r    <= '0;
+      active_source_r   <= '0;
+    end else begin
+      stage_new_r[1] <= !roll;
+      stage_old_r[1] <= roll;
+      for (int k = 2; k < PIPE_STAGES; k++) begin
+        stage_new_r[k] <= stage_new_r[k-1] && !roll;
+        stage_old_r[k] <= roll ? stage_new_r[k-1] : stage_old_r[k-1];
+      end
+      for (int i = 0; i < QUEUE_DEPTH; i++) begin
+        queue_new_r[i]      <= queue_new_r[i] && !roll;
+        queue_old_r[i]      <= roll ? queue_new_r[i] : queue_old_r[i];
+        queue_tree_age_r[i] <= age_step(queue_tree_age_r[i]);
+      end
+      for (int a = 0; a < ACTIVE_DEPTH; a++) begin
+        active_new_r[a]      <= active_new_r[a] && !roll;
+        active_old_r[a]      <= roll ? active_new_r[a] : active_old_r[a];
+        active_tree_age_r[a] <= age_step(active_tree_age_r[a]);
+        active_moved_r[a]    <= age_step(active_moved_r[a]);
+      end
+      if (push) begin
+        queue_new_r[u_dut.tail_r] <= stage_new_r[PIPE_STAGES-1] && !roll;
+        queue_old_r[u_dut.tail_r] <= roll ? stage_new_r[PIPE_STAGES-1] : stage_old_r[PIPE_STAGES-1];
+        queue_tree_age_r[u_dut.tail_r] <= '0;
+      end
+      if (release_job) begin
+        active_new_r[u_dut.active_tail_r] <= queue_new_r[u_dut.head_r] && !roll;
+        active_old_r[u_dut.active_tail_r]      <= roll ? queue_new_r[u_dut.head_r] :
+            queue_old_r[u_dut.head_r];
+        active_tree_age_r[u_dut.active_tail_r] <= age_step(queue_tree_age_r[u_dut.head_r]);
+        active_moved_r[u_dut.active_tail_r] <= '0;
+        active_source_r[u_dut.active_tail_r] <= u_dut.head_r;
+      end
+    end
+  end
+
+  // tree nodes against the history of their leaves
+  for (genvar n = 1; n < HOLD_LEAVES; n++) begin : g_hold_node
+    localparam int HEIGHT = HOLD_LEVELS - $clog2(n + 1) + 1;
+
+    for (genvar l = 0; l < HOLD_LEAVES; l++) begin : g_leaf
+      if (((l + HOLD_LEAVES) >> HEIGHT) == n) begin : g_under
+        always_comb
+          a_formal_hold_node :
+          assert (!i_rst_n || !hist_valid_r[HEIGHT][l] || (u_dut.tree_r[n].valid && seq_ge(
+              hist_seq_r[HEIGHT][l], u_dut.tree_r[n].seq
+          )));
+      end
+    end
+  end
+
+  for (genvar h = 1; h <= HOLD_LEVELS; h++) begin : g_hold_hist
+    for (genvar l = 0; l < HOLD_LEAVES; l++) begin : g_leaf
+      always_comb
+        a_formal_hold_hist_span :
+        assert (!i_rst_n || !hist_valid_r[h][l] ||
+                ((now_r.seq - hist_seq_r[h][l]) <= seq_t'(FRESH_SPAN + h)));
+    end
+  end
+
+  // queued window starts in the history and the recent registers
+  for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_hold_queue_ghost
+    logic needed;
+
+    assign needed = u_dut.queue_valid_r[i] && !u_dut.queue_gone_r[i];
+
+    for (genvar h = 1; h <= HOLD_LEVELS; h++) begin : g_level
+      always_comb
+        a_formal_hold_queue_hist :
+        assert (!i_rst_n || !needed || (int'(queue_tree_age_r[i]) < h) ||
+                (hist_valid_r[h][i] && (hist_seq_r[h][i] == u_dut.queue_r[i].first.seq)));
+    end
+
+    always_comb
+      a_formal_hold_queue_age :
+      assert (!i_rst_n || (queue_tree_age_r[i] <= tree_age_t'(HOLD_LEVELS)));
+
+    always_comb
+      a_formal_hold_queue_cover :
+      assert (!i_rst_n || !needed || queue_new_r[i] || queue_old_r[i] ||
+              (int'(queue_tree_age_r[i]) >= HOLD_LEVELS));
+
+    always_comb
+      a_formal_hold_queue_new :
+      assert (!i_rst_n || !needed || !queue_new_r[i] || (u_dut.recent_new_r.valid && seq_ge(
+          u_dut.queue_r[i].first.seq, u_dut.recent_new_r.seq
+      )));
+
+    always_comb
+      a_formal_hold_queue_old :
+      assert (!i_rst_n || !needed || !queue_old_r[i] || (u_dut.recent_old_r.valid && seq_ge(
+          u_dut.queue_r[i].first.seq, u_dut.recent_old_r.seq
+      ) && ((int'(queue_tree_age_r[i]) + RECENT_PERIOD - int'(u_dut.recent_count_r)) >=
+            HOLD_LEVELS)));
+  end
+
+  // active window starts, in their own history or in that of their source
+  for (genvar a = 0; a < ACTIVE_DEPTH; a++) begin : g_hold_active_ghost
+    logic needed;
+    seq_t start;
+
+    assign needed = u_dut.active_valid_r[a] && u_dut.active_need_r[a];
+    assign start  = u_dut.active_seq_r[a];
+
+    for (genvar h = 1; h <= HOLD_LEVELS; h++) begin : g_level
+      always_comb
+        a_formal_hold_active_hist :
+        assert (!i_rst_n || !needed || (int'(active_tree_age_r[a]) < h) ||
+                ((int'(active_moved_r[a]) >= h) ?
+                 (hist_valid_r[h][QUEUE_DEPTH+a] && (hist_seq_r[h][QUEUE_DEPTH+a] == start)) :
+                 (hist_valid_r[h][active_source_r[a]] &&
+                  (hist_seq_r[h][active_source_r[a]] == start))));
+    end
+
+    always_comb
+      a_formal_hold_active_moved :
+      assert (!i_rst_n || ((active_moved_r[a] <= active_tree_age_r[a]) &&
+                           (active_tree_age_r[a] <= tree_age_t'(HOLD_LEVELS))));
+
+    always_comb
+      a_formal_hold_active_cover :
+      assert (!i_rst_n || !needed || active_new_r[a] || active_old_r[a] ||
+              (int'(active_tree_age_r[a]) >= HOLD_LEVELS));
+
+    always_comb
+      a_formal_hold_active_new :
+      assert (!i_rst_n || !needed || !active_new_r[a] || (u_dut.recent_new_r.valid && seq_ge(
+          start, u_dut.recent_new_r.seq
+      )));
+
+    always_comb
+      a_formal_hold_active_old :
+      assert (!i_rst_n || !needed || !active_old_r[a] || (u_dut.recent_old_r.valid && seq_ge(
+          start, u_dut.recent_old_r.seq
+      ) && ((int'(active_tree_age_r[a]) + RECENT_PERIOD - int'(u_dut.recent_count_r)) >=
+            HOLD_LEVELS)));
+  end
+
+  // triggers in the pipeline are in a recent register
+  for (genvar k = 1; k < PIPE_STAGES; k++) begin : g_hold_stage_ghost
+    always_comb
+      a_formal_hold_stage_cover :
+      assert (!i_rst_n || !u_dut.pipe_valid_r[k] || (stage_new_r[k] != stage_old_r[k]));
+
+    always_comb
+      a_formal_hold_stage_new :
+      assert (!i_rst_n || !u_dut.pipe_valid_r[k] || !stage_new_r[k] ||
+              (u_dut.recent_new_r.valid && seq_ge(
+          stage_first[k], u_dut.recent_new_r.seq
+      )));
+
+    always_comb
+      a_formal_hold_stage_old :
+      assert (!i_rst_n || !u_dut.pipe_valid_r[k] || !stage_old_r[k] ||
+              (u_dut.recent_old_r.valid && seq_ge(
+          stage_first[k], u_dut.recent_old_r.seq
+      ) && ((k - STAGE_AGE + RECENT_PERIOD - int'(u_dut.recent_count_r)) >= HOLD_LEVELS)));
   end
 
   // ===========================================================================
