@@ -230,7 +230,24 @@ def prove(args, spec):
         except RunError as error:
             result["detail"] = str(error)
             log.write(f"error: {error}\n")
+
+        # A difference after an edit of the RTL most likely means a stale layout.
+        if result["result"] != "PASS" and run["stages"] and os.path.isdir(run["stages"]):
+            newer = newer_sources(run["list"], os.path.getmtime(run["stages"]))
+            if newer:
+                result["detail"] += " (RTL edited after the synthesis: " + ", ".join(newer) + ")"
+                log.write(result["detail"] + "\n")
     return result
+
+
+def newer_sources(file_list, since):
+    newer = []
+    with open(file_list) as sources:
+        for line in sources:
+            source = line.split("//")[0].split("#")[0].strip()
+            if source and os.path.isfile(source) and os.path.getmtime(source) > since:
+                newer.append(os.path.basename(source))
+    return newer
 
 
 def check(args, work_dir, name, log):
