@@ -485,7 +485,9 @@ module dmp_latency_buffer
   // The stream bit, the eviction limit, the watermark checks and the hold
   // check of the live crossing are registered. Each is evaluated for the
   // three values that live_r can take next and picked with the select of
-  // live_r, because the stream lookup alone takes half the period.
+  // live_r, because the stream lookup alone takes half the period. The age
+  // of the FIFO head against the live crossing is registered the same way,
+  // to keep its compare ahead of the issue select.
   seq_t    [        NEXT_CHOICES-1:0] next_evict_at;
   seq_t                               wm_nxt;
   seq_t                               free_limit_nxt;
@@ -501,6 +503,11 @@ module dmp_latency_buffer
   logic                               evict_due_r;
   logic                               free_ok_r;
   logic                               live_stream_r;
+  logic    [        NEXT_CHOICES-1:0] next_old_head;
+  logic    [        NEXT_CHOICES-1:0] next_old_tail;
+  logic                               old_head_nxt;
+  logic                               old_tail_nxt;
+  logic                               head_old_r;
 
   // A request that skips live crossings is at the FIFO head, also while it
   // waits as the pair, because the head is popped only when it issues.
@@ -522,6 +529,10 @@ module dmp_latency_buffer
     ) && seq_ge(
         free_limit_nxt, next_live[choice].seq
     );
+
+    // age of the head, kept or replaced by the next request
+    assign next_old_head[choice] = !seq_ge(rq_head.xing.seq, next_live[choice].seq);
+    assign next_old_tail[choice] = !seq_ge(rq_tail_nxt.req.xing.seq, next_live[choice].seq);
   end
 
   // picked by the move of live_r
@@ -531,18 +542,24 @@ module dmp_latency_buffer
     evict_due_nxt   = next_due[NEXT_STAY];
     free_ok_nxt     = next_free[NEXT_STAY];
     live_stream_nxt = next_stream[NEXT_STAY];
+    old_head_nxt    = next_old_head[NEXT_STAY];
+    old_tail_nxt    = next_old_tail[NEXT_STAY];
     if (live_choice == choice_t'(NEXT_STEP)) begin
       live_nxt        = next_live[NEXT_STEP];
       evict_at_nxt    = next_evict_at[NEXT_STEP];
       evict_due_nxt   = next_due[NEXT_STEP];
       free_ok_nxt     = next_free[NEXT_STEP];
       live_stream_nxt = next_stream[NEXT_STEP];
+      old_head_nxt    = next_old_head[NEXT_STEP];
+      old_tail_nxt    = next_old_tail[NEXT_STEP];
     end else if (live_choice == choice_t'(NEXT_SKIP)) begin
       live_nxt        = next_live[NEXT_SKIP];
       evict_at_nxt    = next_evict_at[NEXT_SKIP];
       evict_due_nxt   = next_due[NEXT_SKIP];
       free_ok_nxt     = next_free[NEXT_SKIP];
       live_stream_nxt = next_stream[NEXT_SKIP];
+      old_head_nxt    = next_old_head[NEXT_SKIP];
+      old_tail_nxt    = next_old_tail[NEXT_SKIP];
     end
   end
 
@@ -551,10 +568,12 @@ module dmp_latency_buffer
       evict_due_r   <= 1'b0;
       free_ok_r     <= 1'b0;
       live_stream_r <= 1'b0;
+      head_old_r    <= 1'b0;
     end else begin
       evict_due_r   <= evict_due_nxt;
       free_ok_r     <= free_ok_nxt;
       live_stream_r <= live_stream_nxt;
+      head_old_r    <= (rq_pop || rq_empty) ? old_tail_nxt : old_head_nxt;
     end
   end
 
@@ -563,7 +582,7 @@ module dmp_latency_buffer
   // records through the free pointer.
   assign evict_due = evict_due_r;
   assign free_due = free_ok_r && rq_empty;
-  assign head_old = !seq_ge(rq_head.xing.seq, live_r.seq);
+  assign head_old = head_old_r;
 
   // descriptor and job space for everything already in the pipeline
   assign desc_inflight = 2'((s1_r.valid && (s1_r.kind inside {OP_REQUEST, OP_ANSWER}))) +
@@ -1043,6 +1062,10 @@ module dmp_latency_buffer
   ) && seq_ge(
       free_limit_r, live_r.seq
   ))));
+
+  a_head_old :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !rq_empty |-> (head_old_r == !seq_ge(rq_head.xing.seq, live_r.seq)));
 
   // request FIFO, with its stream bits against a direct lookup
   a_request_pop :
