@@ -290,14 +290,15 @@ module dmp_latency_buffer
   typedef logic [$clog2(NEXT_CHOICES)-1:0] choice_t;
 
   // slot bits that address the padded copy of the stream bits
-  localparam int WORD_ADDR_W = (INDEX_DEPTH / SLOTS_PER_WORD > 1) ?
-      $clog2(INDEX_DEPTH / SLOTS_PER_WORD) : 1;
+  localparam int WORD_ADDR_W = (INDEX_DEPTH / SLOTS_PER_WORD > 1) ? $clog2(
+      INDEX_DEPTH / SLOTS_PER_WORD
+  ) : 1;
   localparam int FLAT_W = (INDEX_DEPTH > 1) ? $clog2(INDEX_DEPTH) : 1;
   localparam int LOOK_W = (BUILD == BUILD_LARGE) ? WORD_ADDR_W + SLOT_SUB_W : FLAT_W;
 
   xing_t                    live_r;
   logic                     close_stream;
-  logic  [ 2**LOOK_W-1:0]   stream_read;
+  logic  [   2**LOOK_W-1:0] stream_read;
   xing_t [NEXT_CHOICES-1:0] next_live;
   logic  [NEXT_CHOICES-1:0] next_stored;
   logic  [NEXT_CHOICES-1:0] next_stream;
@@ -662,10 +663,10 @@ module dmp_latency_buffer
       pair_keep_r     <= 1'b0;
     end else begin
       if (issue && sel_prefetch) begin
-        pair_r          <= 1'b1;
-        pair_kind_r     <= sel_kind;
-        pair_xing_r     <= sel_xing;
-        pair_keep_r     <= sel_keep;
+        pair_r      <= 1'b1;
+        pair_kind_r <= sel_kind;
+        pair_xing_r <= sel_xing;
+        pair_keep_r <= sel_keep;
       end else if (issue) begin
         pair_r <= 1'b0;
       end
@@ -1064,8 +1065,9 @@ module dmp_latency_buffer
   ))));
 
   a_head_old :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !rq_empty |-> (head_old_r == !seq_ge(rq_head.xing.seq, live_r.seq)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !rq_empty |-> (head_old_r == !seq_ge(
+      rq_head.xing.seq, live_r.seq
+  )));
 
   // request FIFO, with its stream bits against a direct lookup
   a_request_pop :
