@@ -36,7 +36,7 @@ eq_synth_field = $(word $(2),$(subst :, ,$(filter $(1):%,$(EQ_SYNTH_TABLE))))
 eq_synth_build = $(call eq_synth_field,$(1),3)
 eq_synth_enum  = $(if $(filter any,$(call eq_synth_build,$(1))),-,$(BUILD_ENUM_$(call eq_synth_build,$(1))))
 eq_synth_list  = $(RTL_LIST_$(if $(filter any,$(call eq_synth_build,$(1))),large,$(call eq_synth_build,$(1))))
-eq_synth_spec  = $(1):$(call eq_synth_field,$(1),2):$(call eq_synth_enum,$(1)):$(call eq_synth_list,$(1)):$(EQ_SYNTH_DIR)/$(1)/synth/$(call eq_synth_field,$(1),2).v:$(EQ_SYNTH_DIR)/$(1)/synth/stages
+eq_synth_spec  = $(1):$(call eq_synth_field,$(1),2):$(call eq_synth_enum,$(1)):$(EQ_SYNTH_DIR)/$(1)/sources.f:$(EQ_SYNTH_DIR)/$(1)/synth/$(call eq_synth_field,$(1),2).v:$(EQ_SYNTH_DIR)/$(1)/synth/stages
 
 .PHONY: eqcheck-synth eqcheck-synth-one
 
@@ -46,12 +46,20 @@ eqcheck-synth: filelists
 	done
 	@$(call eqcheck_run,$(EQ_SYNTH_DIR)/proofs,$(foreach run,$(EQ_SYNTH_RUNS),$(call eq_synth_spec,$(run))))
 
+# Synthesis and reference read one copy of the sources, taken before
+# synthesis, so that edits of the RTL meanwhile cannot set them apart.
+EQ_SYNTH_ONE_DIR = $(EQ_SYNTH_DIR)/$(EQ_SYNTH_ONE)
+
 eqcheck-synth-one:
 	@test -n "$(call eq_synth_field,$(EQ_SYNTH_ONE),2)" || { echo "eqcheck-synth: no run named $(EQ_SYNTH_ONE)"; exit 1; }
-	@rm -rf $(EQ_SYNTH_DIR)/$(EQ_SYNTH_ONE)/synth
-	@mkdir -p $(EQ_SYNTH_DIR)/$(EQ_SYNTH_ONE)/synth
+	@rm -rf $(EQ_SYNTH_ONE_DIR)
+	@mkdir -p $(EQ_SYNTH_ONE_DIR)/synth $(EQ_SYNTH_ONE_DIR)/rtl
+	@for source in $(call list_files,$(call eq_synth_list,$(EQ_SYNTH_ONE))); do \
+	  cp $$source $(EQ_SYNTH_ONE_DIR)/rtl/ || exit 1; \
+	  echo $(abspath $(EQ_SYNTH_ONE_DIR))/rtl/$$(basename $$source) >> $(EQ_SYNTH_ONE_DIR)/sources.f; \
+	done
 	@echo "synthesis of $(EQ_SYNTH_ONE)"
-	@$(call pnr_synth,$(call eq_synth_field,$(EQ_SYNTH_ONE),2),$(call eq_synth_enum,$(EQ_SYNTH_ONE)),$(call eq_synth_list,$(EQ_SYNTH_ONE)),$(EQ_SYNTH_DIR)/$(EQ_SYNTH_ONE)/synth) || \
-	  { tail -20 $(EQ_SYNTH_DIR)/$(EQ_SYNTH_ONE)/synth/synth.log; exit 1; }
+	@$(call pnr_synth,$(call eq_synth_field,$(EQ_SYNTH_ONE),2),$(call eq_synth_enum,$(EQ_SYNTH_ONE)),$(EQ_SYNTH_ONE_DIR)/sources.f,$(EQ_SYNTH_ONE_DIR)/synth) || \
+	  { tail -20 $(EQ_SYNTH_ONE_DIR)/synth/synth.log; exit 1; }
 
 TOOLS_REQUIRED += $(EQCHECK)
