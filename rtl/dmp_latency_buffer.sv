@@ -487,8 +487,8 @@ module dmp_latency_buffer
   // check of the live crossing are registered. Each is evaluated for the
   // three values that live_r can take next and picked with the select of
   // live_r, because the stream lookup alone takes half the period. The age
-  // of the FIFO head against the live crossing is registered the same way,
-  // to keep its compare ahead of the issue select.
+  // of the FIFO head against the live crossing is registered too, to keep
+  // its compare off the issue select.
   seq_t    [        NEXT_CHOICES-1:0] next_evict_at;
   seq_t                               wm_nxt;
   seq_t                               free_limit_nxt;
@@ -504,10 +504,12 @@ module dmp_latency_buffer
   logic                               evict_due_r;
   logic                               free_ok_r;
   logic                               live_stream_r;
-  logic    [        NEXT_CHOICES-1:0] next_old_head;
-  logic    [        NEXT_CHOICES-1:0] next_old_tail;
-  logic                               old_head_nxt;
-  logic                               old_tail_nxt;
+  seq_t                               pop_live_seq;
+  logic                               old_kept_step;
+  logic                               old_popped;
+  logic                               old_pushed;
+  logic                               old_pushed_step;
+  logic                               head_old_nxt;
   logic                               head_old_r;
 
   // A request that skips live crossings is at the FIFO head, also while it
@@ -530,11 +532,17 @@ module dmp_latency_buffer
     ) && seq_ge(
         free_limit_nxt, next_live[choice].seq
     );
-
-    // age of the head, kept or replaced by the next request
-    assign next_old_head[choice] = !seq_ge(rq_head.xing.seq, next_live[choice].seq);
-    assign next_old_tail[choice] = !seq_ge(rq_tail_nxt.req.xing.seq, next_live[choice].seq);
   end
+
+  // Age of the head in the next cycle. A pop leaves live_r in place for an
+  // old or keeping head and moves it past a skipping one, and never comes
+  // with an evict, so every compare is ahead of the late selects. A step of
+  // live_r ages a request for live_r itself, which is taken by an equality.
+  assign pop_live_seq    = (head_old_r || rq_head.keep) ? live_r.seq : rq_out.after.seq;
+  assign old_kept_step   = head_old_r || (rq_head.xing.seq == live_r.seq);
+  assign old_popped      = !seq_ge(rq_tail_nxt.req.xing.seq, pop_live_seq);
+  assign old_pushed      = !seq_ge(rq_tail_nxt.req.xing.seq, live_r.seq);
+  assign old_pushed_step = old_pushed || (rq_tail_nxt.req.xing.seq == live_r.seq);
 
   // picked by the move of live_r
   always_comb begin
@@ -543,24 +551,28 @@ module dmp_latency_buffer
     evict_due_nxt   = next_due[NEXT_STAY];
     free_ok_nxt     = next_free[NEXT_STAY];
     live_stream_nxt = next_stream[NEXT_STAY];
-    old_head_nxt    = next_old_head[NEXT_STAY];
-    old_tail_nxt    = next_old_tail[NEXT_STAY];
     if (live_choice == choice_t'(NEXT_STEP)) begin
       live_nxt        = next_live[NEXT_STEP];
       evict_at_nxt    = next_evict_at[NEXT_STEP];
       evict_due_nxt   = next_due[NEXT_STEP];
       free_ok_nxt     = next_free[NEXT_STEP];
       live_stream_nxt = next_stream[NEXT_STEP];
-      old_head_nxt    = next_old_head[NEXT_STEP];
-      old_tail_nxt    = next_old_tail[NEXT_STEP];
     end else if (live_choice == choice_t'(NEXT_SKIP)) begin
       live_nxt        = next_live[NEXT_SKIP];
       evict_at_nxt    = next_evict_at[NEXT_SKIP];
       evict_due_nxt   = next_due[NEXT_SKIP];
       free_ok_nxt     = next_free[NEXT_SKIP];
       live_stream_nxt = next_stream[NEXT_SKIP];
-      old_head_nxt    = next_old_head[NEXT_SKIP];
-      old_tail_nxt    = next_old_tail[NEXT_SKIP];
+    end
+  end
+
+  always_comb begin
+    if (rq_empty) begin
+      head_old_nxt = (live_choice == choice_t'(NEXT_STEP)) ? old_pushed_step : old_pushed;
+    end else if (rq_pop) begin
+      head_old_nxt = old_popped;
+    end else begin
+      head_old_nxt = (live_choice == choice_t'(NEXT_STEP)) ? old_kept_step : head_old_r;
     end
   end
 
@@ -574,7 +586,7 @@ module dmp_latency_buffer
       evict_due_r   <= evict_due_nxt;
       free_ok_r     <= free_ok_nxt;
       live_stream_r <= live_stream_nxt;
-      head_old_r    <= (rq_pop || rq_empty) ? old_tail_nxt : old_head_nxt;
+      head_old_r    <= head_old_nxt;
     end
   end
 
@@ -1068,6 +1080,11 @@ module dmp_latency_buffer
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !rq_empty |-> (head_old_r == !seq_ge(
       rq_head.xing.seq, live_r.seq
   )));
+
+  a_pop_no_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rq_pop |-> (live_choice == ((head_old || rq_head.keep) ? choice_t'(NEXT_STAY) :
+                                                             choice_t'(NEXT_SKIP))));
 
   // request FIFO, with its stream bits against a direct lookup
   a_request_pop :
