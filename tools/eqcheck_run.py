@@ -119,8 +119,9 @@ def copy_netlist(source, target, top):
 # -----------------------------------------------------------------------------
 # Planted fault
 # -----------------------------------------------------------------------------
-# The first buffer or inverter that drives an output port becomes its
-# complement, so that port differs from the reference for every input.
+# Every buffer or inverter that drives an output port becomes its complement.
+# One such port alone can take long to show a difference, where its register
+# has no reset and the checker may pick the power-up value that hides it.
 DRIVER = re.compile(r"\b(BUF|INV)x\w+?(_ASAP7_75t_[RLS])(\s+\S+\s*\(\s*\.A\([^)]*\),\s*\.Y\(\s*(\w+))")
 COMPLEMENT = {"BUF": "INVx2", "INV": "BUFx2"}
 
@@ -131,13 +132,22 @@ def plant_fault(source, target):
     outputs = set()
     for declaration in re.finditer(r"^\s*output\s+(?:\[[^]]*\]\s*)?(\w+)\s*;", text, re.M):
         outputs.add(declaration.group(1))
-    for match in DRIVER.finditer(text):
-        if match.group(4) in outputs:
-            cell = COMPLEMENT[match.group(1)] + match.group(2)
-            with open(target, "w") as netlist:
-                netlist.write(text[:match.start()] + cell + match.group(3) + text[match.end():])
-            return match.group(0).split()[1] + " now " + cell
-    raise RunError("no buffer or inverter drives an output port")
+
+    planted = 0
+
+    def complement(match):
+        nonlocal planted
+        if match.group(4) not in outputs:
+            return match.group(0)
+        planted += 1
+        return COMPLEMENT[match.group(1)] + match.group(2) + match.group(3)
+
+    text = DRIVER.sub(complement, text)
+    if not planted:
+        raise RunError("no buffer or inverter drives an output port")
+    with open(target, "w") as netlist:
+        netlist.write(text)
+    return f"{planted} output drivers complemented"
 
 
 # -----------------------------------------------------------------------------
