@@ -487,8 +487,8 @@ module dmp_latency_buffer
   // check of the live crossing are registered. Each is evaluated for the
   // three values that live_r can take next and picked with the select of
   // live_r, because the stream lookup alone takes half the period. The age
-  // of the FIFO head against the live crossing is registered too, to keep
-  // its compare off the issue select.
+  // of the FIFO head against the live crossing is registered too, after the
+  // first cycle of each head.
   seq_t    [        NEXT_CHOICES-1:0] next_evict_at;
   seq_t                               wm_nxt;
   seq_t                               free_limit_nxt;
@@ -504,13 +504,10 @@ module dmp_latency_buffer
   logic                               evict_due_r;
   logic                               free_ok_r;
   logic                               live_stream_r;
-  seq_t                               pop_live_seq;
-  logic                               old_kept_step;
-  logic                               old_popped;
-  logic                               old_pushed;
-  logic                               old_pushed_step;
+  logic                               head_old_direct;
   logic                               head_old_nxt;
   logic                               head_old_r;
+  logic                               head_fresh_r;
 
   // A request that skips live crossings is at the FIFO head, also while it
   // waits as the pair, because the head is popped only when it issues.
@@ -534,15 +531,14 @@ module dmp_latency_buffer
     );
   end
 
-  // Age of the head in the next cycle. A pop leaves live_r in place for an
-  // old or keeping head and moves it past a skipping one, and never comes
-  // with an evict, so every compare is ahead of the late selects. A step of
-  // live_r ages a request for live_r itself, which is taken by an equality.
-  assign pop_live_seq    = (head_old_r || rq_head.keep) ? live_r.seq : rq_out.after.seq;
-  assign old_kept_step   = head_old_r || (rq_head.xing.seq == live_r.seq);
-  assign old_popped      = !seq_ge(rq_tail_nxt.req.xing.seq, pop_live_seq);
-  assign old_pushed      = !seq_ge(rq_tail_nxt.req.xing.seq, live_r.seq);
-  assign old_pushed_step = old_pushed || (rq_tail_nxt.req.xing.seq == live_r.seq);
+  // Age of the head. A new head is compared with live_r in its first cycle,
+  // from flops, because the request input arrives late. Later a step of
+  // live_r ages it only when it is for live_r itself, which is an equality,
+  // so no compare follows the issue select.
+  assign head_old_direct = !seq_ge(rq_head.xing.seq, live_r.seq);
+  assign head_old = head_fresh_r ? head_old_direct : head_old_r;
+  assign head_old_nxt    = (live_choice == choice_t'(NEXT_STEP)) ?
+                           (head_old || (rq_head.xing.seq == live_r.seq)) : head_old;
 
   // picked by the move of live_r
   always_comb begin
@@ -566,27 +562,19 @@ module dmp_latency_buffer
     end
   end
 
-  always_comb begin
-    if (rq_empty) begin
-      head_old_nxt = (live_choice == choice_t'(NEXT_STEP)) ? old_pushed_step : old_pushed;
-    end else if (rq_pop) begin
-      head_old_nxt = old_popped;
-    end else begin
-      head_old_nxt = (live_choice == choice_t'(NEXT_STEP)) ? old_kept_step : head_old_r;
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       evict_due_r   <= 1'b0;
       free_ok_r     <= 1'b0;
       live_stream_r <= 1'b0;
       head_old_r    <= 1'b0;
+      head_fresh_r  <= 1'b1;
     end else begin
       evict_due_r   <= evict_due_nxt;
       free_ok_r     <= free_ok_nxt;
       live_stream_r <= live_stream_nxt;
       head_old_r    <= head_old_nxt;
+      head_fresh_r  <= rq_pop || rq_empty;
     end
   end
 
@@ -595,7 +583,6 @@ module dmp_latency_buffer
   // records through the free pointer.
   assign evict_due = evict_due_r;
   assign free_due = free_ok_r && rq_empty;
-  assign head_old = head_old_r;
 
   // descriptor and job space for everything already in the pipeline
   assign desc_inflight = 2'((s1_r.valid && (s1_r.kind inside {OP_REQUEST, OP_ANSWER}))) +
@@ -1077,14 +1064,9 @@ module dmp_latency_buffer
   ))));
 
   a_head_old :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !rq_empty |-> (head_old_r == !seq_ge(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !rq_empty |-> (head_old == !seq_ge(
       rq_head.xing.seq, live_r.seq
   )));
-
-  a_pop_no_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rq_pop |-> (live_choice == ((head_old || rq_head.keep) ? choice_t'(NEXT_STAY) :
-                                                             choice_t'(NEXT_SKIP))));
 
   // request FIFO, with its stream bits against a direct lookup
   a_request_pop :
