@@ -20,8 +20,10 @@ module dmp_ram_sp #(
   if (DEPTH * WIDTH <= FLOP_BITS_MAX) begin : g_flops
 
     // -------------------------------------------------------------------------
-    // Flop array, as shipped
+    // Flop array
     // -------------------------------------------------------------------------
+    // The proofs use power-of-two depths, where the shipped read table, which
+    // returns zero past DEPTH, reduces to this plain read.
     logic [WIDTH-1:0] mem_r[DEPTH];
     logic [WIDTH-1:0] rdata_r;
 
