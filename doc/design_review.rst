@@ -139,3 +139,55 @@ as it stood.
      - A lower reference offset in a new crossing let its marker overtake the last words of the crossing before, which were filed under the wrong crossing.
      - Such a late word is dropped and counted as a lost word. The offsets are sampled at the crossing start and applied after the extractor latency.
      - top_reset_large, top_reset_small (offsets rewritten under traffic)
+
+4. Findings of the Sign-off Review
+==================================
+
+The design was reviewed again before release against the requirements for
+proofs, reset and layout. Each case below failed on the design, its model or
+its checks as they stood, and each was fixed.
+
+.. list-table:: Sign-off findings
+   :header-rows: 1
+   :widths: 5 8 30 30 27
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covering test
+   * - V1
+     - high
+     - The ring, copy and matcher proofs ran at the shipped small sizes, bounded at 8 to 16 cycles. In that depth the ring never filled or wrapped, the index never wrapped and no window timed out, so a fault in any of these could not be found.
+     - Ring, index and queue depths and the latency range are module parameters that default to the shipped builds. The proofs run at a ring of 4 or 8 entries, an index of 4 or 8 crossings and a queue of 4, with cover tasks for ring full, ring wraps, index wrap, full queue and timeout.
+     - make formal (lb_copy, latency_buffer and trigger_matcher jobs, and their cover tasks)
+   * - V2
+     - medium
+     - A 292-crossing serializer stall in triggered mode, small build: the stalled readout kept the ring records it still had to copy, the ring filled and 110 records were dropped and counted, while the reference model expected none.
+     - The design follows the rule of the datasheet (a stalled readout keeps its records, and records that then find the ring full are dropped, counted and flagged). The model now predicts the drops from a ring that holds each trigger's records until its words leave.
+     - top_trig_stall_timeout_small and _large (drop count, OVERFLOW flags, timeout headers)
+   * - V3
+     - medium
+     - The datasheet gave no bound on how long a triggered free may lag the moment its crossing becomes free, and the model assumed five records with no source.
+     - The datasheet states a free lag of at most 7 records, from the eight-cycle path of the buffer, and the model takes that figure.
+     - a_free_lag in simulation, a_formal_free_lag and the cover c_free_lag in the latency buffer proof
+   * - V4
+     - low
+     - A trigger, then 36,000 crossings, then a second trigger: a_release_order compared 16-bit sequence numbers and fired on a correct release.
+     - Releases are checked against an arrival number given at each push, which cannot alias.
+     - top_trig_long_gap_small and _large, order task of the matcher proof
+   * - V5
+     - low
+     - Nine array reads could index past their arrays (slot sub-index, 192-entry flop arrays, histogram line walk, calibration sector pick), giving an unknown value in simulation and any value in a netlist.
+     - Each read covers the full range of its index type or takes an index that stays in range by construction, and range assertions remain.
+     - make elab prints no such warning on either build
+   * - V6
+     - low
+     - The top level and the RAM wrapper carried no assertions, so the port rules of the output handshake, the APB port and the injection output were checked only by the testbench models.
+     - Both carry an assertion section, and the datasheet states every rule asserted. An array over the flop limit without a macro branch stops elaboration.
+     - every top-level test in both simulators
+   * - V7
+     - medium
+     - Synthesis of the large build missed 480 MHz by 68.5 ps at the free check of a sector buffer, behind the request FIFO read and the stream-bit lookup.
+     - The request at the FIFO head is held in its own register with its stream bit, and its age against the live crossing is kept from flops. Cycle behaviour is unchanged.
+     - make synth, make pnr (buffer runs)
