@@ -7,34 +7,10 @@ lassign $argv top build file_list sdc out_dir
 set libraries [lrange $argv 5 end]
 
 # -----------------------------------------------------------------------------
-# Libraries
+# Libraries and design
 # -----------------------------------------------------------------------------
-# ASAP7 platform settings: no fractional drive strengths, scan flops or
-# integrated clock gates.
-set dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
-
-foreach library $libraries {
-  read_liberty -dont_use $dont_use $library
-}
-
-# -----------------------------------------------------------------------------
-# Design
-# -----------------------------------------------------------------------------
-set sources {}
-set list_file [open $file_list]
-foreach line [split [read $list_file] "\n"] {
-  set line [string trim $line]
-  if {$line eq "" || [string match "//*" $line] || [string match "#*" $line]} continue
-  lappend sources $line
-}
-close $list_file
-
-# Registers keep their polarity so that equivalence checks can pair them.
-set_design_rules -same_polarity
-
-read_rtl -top $top -parameter BUILD=dmp_pkg::$build {*}$sources
-link_design $top
-read_sdc $sdc
+source [file join [file dirname [info script]] synth_read.tcl]
+read_design $top $build $file_list $sdc $libraries
 
 # -----------------------------------------------------------------------------
 # Build
