@@ -994,19 +994,13 @@ package dmp_model_pkg;
           int unsigned cfg;
           longint      keep_from;
           if (e.xing_mode[k] != MODE_TRIGGERED) begin
-            while (oldest < k) begin
-              if (stored.exists(oldest)) used -= stored[oldest];
-              oldest++;
-            end
+            free_ring(stored, used, oldest, k);
             oldest = k + 1;
             continue;
           end
           cfg       = trg_cfg.get(e.xing_start[k]);
           keep_from = k - (cfg & 10'h3FF) - ((cfg >> 16) & 3'h7) + 1;
-          while (oldest < keep_from) begin
-            if (stored.exists(oldest)) used -= stored[oldest];
-            oldest++;
-          end
+          free_ring(stored, used, oldest, keep_from);
           stored[k] = 0;
           if (by_xing.exists(k)) begin
             for (int i = 0; i < by_xing[k].size(); i++) begin
@@ -1025,6 +1019,15 @@ package dmp_model_pkg;
       e.num_triggered_xings = 0;
       for (int k = 0; k + 1 < e.xing_start.size(); k++)
         if (e.xing_mode[k] == MODE_TRIGGERED) e.num_triggered_xings++;
+    endfunction
+
+    // frees the crossings before limit, oldest first
+    local function void free_ring(ref longint stored[longint], ref longint used, ref longint oldest,
+                                  input longint limit);
+      while (oldest < limit) begin
+        if (stored.exists(oldest)) used -= stored[oldest];
+        oldest++;
+      end
     endfunction
 
     // Ring drops of one sector with every free FREE_LAG_RECORDS records
@@ -1065,10 +1068,7 @@ package dmp_model_pkg;
         int unsigned cfg;
         longint      keep_from;
         if (e.xing_mode[k] != MODE_TRIGGERED) begin
-          while (oldest < k) begin
-            if (stored.exists(oldest)) used -= stored[oldest];
-            oldest++;
-          end
+          free_ring(stored, used, oldest, k);
           oldest = k + 1;
           keep   = oldest;
           rule_keep.delete();
