@@ -13,3 +13,12 @@ _Static_assert(DMP_CAL_HIST(0, 1, 0) == 0x10200u, "first CAL_HIST word");
 _Static_assert((DMP_INJ_CFG_RESET & DMP_INJ_CFG_PERIOD_MASK) >> DMP_INJ_CFG_PERIOD_SHIFT == 480u,
                "INJ_CFG period reset");
 _Static_assert((DMP_CAL_CTRL_PULSES_MASK >> DMP_CAL_CTRL_PULSES_SHIFT) == 255u, "PULSES width");
+
+#include "dmp_cluster_finder_regs.h"
+
+_Static_assert(DMP_CF_COUNT(DMP_CF_COUNT_STALLS) == 0x00030u, "cluster finder COUNT stride");
+_Static_assert((DMP_CF_CTRL_RESET & DMP_CF_CTRL_TIME_WIN_MASK) >> DMP_CF_CTRL_TIME_WIN_SHIFT ==
+                   DMP_CF_TIME_WIN_MAX,
+               "cluster finder TIME_WIN reset");
+_Static_assert((0x0A0A1904u & DMP_CF_WORD_COLUMN_MASK) >> DMP_CF_WORD_COLUMN_SHIFT == 20u,
+               "cluster word COLUMN");
