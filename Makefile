@@ -10,6 +10,10 @@ ONLY         ?=
 
 RTL_LIST_large := rtl/dmp_eoc_large.f
 RTL_LIST_small := rtl/dmp_eoc_small.f
+CF_TOP         := dmp_cluster_finder
+CF_LIST        := rtl/dmp_cluster_finder.f
+CF_SOURCES     := rtl/dmp_cluster_finder.sv $(wildcard rtl/dmp_cf_*.sv)
+EOC_SOURCES    := $(filter-out $(CF_SOURCES),$(wildcard rtl/*.sv))
 MODEL_LIST     := rtl/macros/models.f
 TEST_LIST      := dv/tests/tests.list
 SDC            := syn/dmp_eoc.sdc
@@ -50,18 +54,22 @@ ci:
 # File lists
 # -----------------------------------------------------------------------------
 # Every file named must exist and every RTL file must be named, so that a unit
-# that lands without its list entry fails here.
+# that lands without its list entry fails here. The cluster finder's sources
+# are listed in its own file list only.
 filelists:
-	@for list in $(RTL_LIST_large) $(RTL_LIST_small) $(MODEL_LIST); do \
+	@for list in $(RTL_LIST_large) $(RTL_LIST_small) $(MODEL_LIST) $(CF_LIST); do \
 	  test -f $$list || { echo "missing file list $$list"; exit 1; }; \
 	  for source in $$(sed -e 's@//.*@@' $$list); do \
 	    test -f $$source || { echo "$$list: $$source is missing"; exit 1; }; \
 	  done; \
 	done
-	@for source in rtl/*.sv; do \
+	@for source in $(EOC_SOURCES); do \
 	  for list in $(RTL_LIST_large) $(RTL_LIST_small); do \
 	    grep -qx "$$source" $$list || { echo "$$list: $$source is not listed"; exit 1; }; \
 	  done; \
+	done
+	@for source in $(CF_SOURCES); do \
+	  grep -qx "$$source" $(CF_LIST) || { echo "$(CF_LIST): $$source is not listed"; exit 1; }; \
 	done
 	@for source in rtl/macros/*.sv; do \
 	  grep -qx "$$source" $(MODEL_LIST) || { echo "$(MODEL_LIST): $$source is not listed"; exit 1; }; \
@@ -79,6 +87,10 @@ lint: filelists
 	  echo "lint $(build): slang"; \
 	  $(SLANG_LINT) -f $(RTL_LIST_$(build)) -f $(MODEL_LIST) --top $(TOP) \
 	    -G BUILD=dmp_pkg::$(BUILD_ENUM_$(build));)
+	@echo "lint cluster finder: Verilator"
+	@$(VERILATOR_LINT) -f $(CF_LIST) --top-module $(CF_TOP)
+	@echo "lint cluster finder: slang"
+	@$(SLANG_LINT) -f $(CF_LIST) --top $(CF_TOP)
 	@echo "lint: register header"
 	@cc -std=c11 -Wall -Werror -fsyntax-only -Isw sw/regs_check.c
 
