@@ -15,6 +15,9 @@ ELAB_MACROS     = $(foreach model,$(MACRO_MODELS),--ours $(model) --blackbox $(b
 elab_check = $(SYNTH) lint --top $(TOP) --rules chip --no-latches \
 	-G BUILD=dmp_pkg::$(BUILD_ENUM_$(1)) $(ELAB_MACROS) -f $(RTL_LIST_$(1)) > $(2) 2>&1
 
+# $(call elab_check_top,top,file_list,log) for a top without builds or macros
+elab_check_top = $(SYNTH) lint --top $(1) --rules chip --no-latches -f $(2) > $(3) 2>&1
+
 # -----------------------------------------------------------------------------
 # Synthesis
 # -----------------------------------------------------------------------------
