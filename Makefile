@@ -160,6 +160,11 @@ elab: filelists
 	    cat $(BUILD_DIR)/elab/$(build).log; exit 1; \
 	  fi; \
 	  grep -i "warning" $(BUILD_DIR)/elab/$(build).log || true;)
+	@echo "elab cluster finder"
+	@if ! $(call elab_check_top,$(CF_TOP),$(CF_LIST),$(BUILD_DIR)/elab/cluster_finder.log); then \
+	  cat $(BUILD_DIR)/elab/cluster_finder.log; exit 1; \
+	fi
+	@grep -i "warning" $(BUILD_DIR)/elab/cluster_finder.log || true
 
 # -----------------------------------------------------------------------------
 # Layout
