@@ -2,6 +2,7 @@
 // dmp_cluster_finder.f : RTL sources of the cluster finder
 // =============================================================================
 rtl/dmp_cf_pkg.sv
+rtl/dmp_fifo.sv
 rtl/dmp_cf_input.sv
 rtl/dmp_cf_table.sv
 rtl/dmp_cf_walk.sv
