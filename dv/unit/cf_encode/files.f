@@ -1,0 +1,6 @@
+// =============================================================================
+// files.f : cluster finder encoder unit testbench sources
+// =============================================================================
+rtl/dmp_cf_pkg.sv
+rtl/dmp_cf_encode.sv
+dv/unit/cf_encode/tb_cf_encode.sv
