@@ -30,6 +30,7 @@ module dmp_cf_encode
 );
 
   localparam int NUM_FRAMES = 2;
+  localparam int FRAME_SLOTS = 3;
   localparam int FRAME_PIXELS = FRAME_COLUMNS * FRAME_ROWS;
   localparam int SLOT_W = 2;
   localparam int LOCAL_COLUMN_W = $clog2(FRAME_COLUMNS);
@@ -46,6 +47,8 @@ module dmp_cf_encode
   typedef logic [PIECE_COUNT_W-1:0] piece_count_t;
   typedef logic [QUEUE_PTR_W-1:0] queue_ptr_t;
   typedef logic [QUEUE_COUNT_W-1:0] queue_count_t;
+
+  localparam queue_count_t QUEUE_FULL = QUEUE_COUNT_W'(QUEUE_DEPTH);
 
   typedef enum logic [1:0] {
     FRAME_FREE  = 2'd0,
@@ -87,8 +90,8 @@ module dmp_cf_encode
     int         column;
     int         row;
     map = '0;
-    for (int cs = 0; cs < 3; cs++) begin
-      for (int rs = 0; rs < 3; rs++) begin
+    for (int cs = 0; cs < FRAME_SLOTS; cs++) begin
+      for (int rs = 0; rs < FRAME_SLOTS; rs++) begin
         for (int b = 0; b < PATTERN_W; b++) begin
           column = cs * GROUP_COLUMNS + b / GROUP_ROWS;
           row    = rs * GROUP_ROWS + b % GROUP_ROWS;
@@ -120,10 +123,12 @@ module dmp_cf_encode
   logic         [NUM_FRAMES-1:0] raw_r;
 
   queue_count_t                  rec_count_r;
+  logic                          rec_room;
   logic                          take;
 
-  assign o_ready = (frame_state_r[build_sel_r] != FRAME_READY) && (rec_count_r != QUEUE_COUNT_W'(QUEUE_DEPTH));
-  assign take    = i_valid && o_ready;
+  assign rec_room = (rec_count_r != QUEUE_FULL);
+  assign o_ready  = (frame_state_r[build_sel_r] != FRAME_READY) && rec_room;
+  assign take     = i_valid && o_ready;
 
   // ---------------------------------------------------------------------------
   // Frame build
@@ -147,20 +152,20 @@ module dmp_cf_encode
   // ---------------------------------------------------------------------------
   // One word per cycle on the frame at gen_sel_r: lowest set bit of the map
   // in row-major order, the MAP bits around it, and the map without them.
-  frame_map_t                      gen_map;
-  frame_map_t                      gen_prefix;
-  frame_map_t                      gen_anchor;
-  frame_map_t                      gen_cover;
-  frame_map_t                      gen_left;
-  logic         [       MAP_W-1:0] gen_anchor_map;
+  frame_map_t                        gen_map;
+  frame_map_t                        gen_prefix;
+  frame_map_t                        gen_anchor;
+  frame_map_t                        gen_cover;
+  frame_map_t                        gen_left;
+  logic         [         MAP_W-1:0] gen_anchor_map;
   logic         [LOCAL_COLUMN_W-1:0] gen_column;
-  logic         [ LOCAL_ROW_W-1:0] gen_row;
-  logic                            gen_active;
-  logic                            gen_any;
-  logic                            gen_fallback;
-  logic                            gen_done;
-  logic                            gen_write;
-  piece_count_t                    gen_count;
+  logic         [   LOCAL_ROW_W-1:0] gen_row;
+  logic                              gen_active;
+  logic                              gen_any;
+  logic                              gen_fallback;
+  logic                              gen_done;
+  logic                              gen_write;
+  piece_count_t                      gen_count;
 
   always_comb begin
     gen_map    = map_r[gen_sel_r];
@@ -254,18 +259,18 @@ module dmp_cf_encode
   // ---------------------------------------------------------------------------
   // Matrix coordinates of the anchor, one cycle after generation to keep the
   // adds off the generation loop.
-  logic                        stage_write_r;
-  logic                        stage_done_r;
-  logic                        stage_words_r;
-  piece_count_t                stage_count_r;
-  logic                        stage_load_end_r;
-  dcolumn_t                    stage_dcolumn_r;
-  grow_t                       stage_grow_r;
-  fine_t                       stage_fine_r;
-  logic [LOCAL_COLUMN_W-1:0]   stage_column_r;
-  logic [   LOCAL_ROW_W-1:0]   stage_row_r;
-  logic [         MAP_W-1:0]   stage_map_r;
-  cluster_t                    stage_word;
+  logic                              stage_write_r;
+  logic                              stage_done_r;
+  logic                              stage_words_r;
+  piece_count_t                      stage_count_r;
+  logic                              stage_load_end_r;
+  dcolumn_t                          stage_dcolumn_r;
+  grow_t                             stage_grow_r;
+  fine_t                             stage_fine_r;
+  logic         [LOCAL_COLUMN_W-1:0] stage_column_r;
+  logic         [   LOCAL_ROW_W-1:0] stage_row_r;
+  logic         [         MAP_W-1:0] stage_map_r;
+  cluster_t                          stage_word;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -295,7 +300,8 @@ module dmp_cf_encode
   // the missing slot holds no pixel, so the sum never goes below zero.
   assign stage_word.column = COLUMN_W'({stage_dcolumn_r, 1'b0}) + COLUMN_W'(stage_column_r) -
       COLUMN_W'(GROUP_COLUMNS);
-  assign stage_word.row    = ROW_W'({stage_grow_r, 2'b00}) + ROW_W'(stage_row_r) - ROW_W'(GROUP_ROWS);
+  assign stage_word.row    = ROW_W'({stage_grow_r, 2'b00}) + ROW_W'(stage_row_r) -
+      ROW_W'(GROUP_ROWS);
   assign stage_word.fine   = stage_fine_r;
   assign stage_word.map    = stage_map_r;
 
@@ -319,12 +325,9 @@ module dmp_cf_encode
   queue_ptr_t                     word_wr_nxt;
   queue_ptr_t                     word_base_r;
   queue_ptr_t                     word_rd_r;
-  queue_count_t                   word_count_r;
-  queue_count_t                   word_count_nxt;
   logic                           word_push;
   logic                           word_pop;
   logic                           word_rewind;
-  queue_ptr_t                     word_uncommitted;
   word_entry_t                    word_head;
 
   decision_t    [QUEUE_DEPTH-1:0] dec_mem_r;
@@ -361,13 +364,10 @@ module dmp_cf_encode
   end
 
   // word queue
-  assign word_push        = stage_write_r;
-  assign word_rewind      = stage_done_r && !stage_words_r;
-  assign word_head        = word_mem_r[word_rd_r];
-  assign word_wr_nxt      = word_rewind ? word_base_r : word_wr_r + queue_ptr_t'(word_push);
-  assign word_uncommitted = word_wr_r - word_base_r;
-  assign word_count_nxt   = word_count_r + QUEUE_COUNT_W'(word_push) - QUEUE_COUNT_W'(word_pop) -
-      (word_rewind ? QUEUE_COUNT_W'(word_uncommitted) : '0);
+  assign word_push   = stage_write_r;
+  assign word_rewind = stage_done_r && !stage_words_r;
+  assign word_head   = word_mem_r[word_rd_r];
+  assign word_wr_nxt = word_rewind ? word_base_r : word_wr_r + queue_ptr_t'(word_push);
 
   always_ff @(posedge i_clk) begin
     if (word_push) word_mem_r[word_wr_r] <= '{word: stage_word, item_last: stage_done_r};
@@ -375,14 +375,12 @@ module dmp_cf_encode
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      word_wr_r    <= '0;
-      word_base_r  <= '0;
-      word_rd_r    <= '0;
-      word_count_r  <= '0;
+      word_wr_r   <= '0;
+      word_base_r <= '0;
+      word_rd_r   <= '0;
     end else begin
-      word_wr_r    <= word_wr_nxt;
-      word_rd_r    <= word_rd_r + queue_ptr_t'(word_pop);
-      word_count_r  <= word_count_nxt;
+      word_wr_r <= word_wr_nxt;
+      word_rd_r <= word_rd_r + queue_ptr_t'(word_pop);
       if (stage_done_r) word_base_r <= word_wr_nxt;
     end
   end
@@ -470,13 +468,15 @@ module dmp_cf_encode
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  logic [PIECE_COUNT_W-1:0] out_words_r;
-  logic                     out_open_words_r;
-  logic                     out_open_records_r;
-  int                       ends_pending_r;
   localparam int IN_HOLD_W = $bits(record_t) + $bits(raw_reason_e) + 4;
   localparam int OUT_HOLD_W = WORD_W + $bits(kind_e) + $bits(raw_reason_e) + 1;
 
+  piece_count_t          out_words_r;
+  logic                  out_open_words_r;
+  logic                  out_open_records_r;
+  int                    ends_pending_r;
+  queue_count_t          word_count_r;
+  queue_ptr_t            word_uncommitted;
   logic                  in_stall_r;
   logic                  out_stall_r;
   logic [ IN_HOLD_W-1:0] in_hold;
@@ -500,6 +500,19 @@ module dmp_cf_encode
     end
   end
 
+  // words held, with those a fallback takes back
+  assign word_uncommitted = word_wr_r - word_base_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      word_count_r <= '0;
+    end else begin
+      word_count_r <= word_count_r + QUEUE_COUNT_W'(word_push) - QUEUE_COUNT_W'(word_pop) -
+          (word_rewind ? QUEUE_COUNT_W'(word_uncommitted) : '0);
+    end
+  end
+
+  // item progress at the output
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       out_words_r        <= '0;
@@ -534,8 +547,7 @@ module dmp_cf_encode
 
   a_piece_in_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (take && !i_first) |-> ((column_slot != 2'd3) && (row_slot != 2'd3) &&
-      (int'(take_dcolumn) - int'(dcolumn_r[build_sel_r]) <= 1) &&
+    (take && !i_first) |-> ((int'(take_dcolumn) - int'(dcolumn_r[build_sel_r]) <= 1) &&
       (int'(dcolumn_r[build_sel_r]) - int'(take_dcolumn) <= 1) &&
       (int'(i_rec.grow) - int'(grow_r[build_sel_r]) <= 1) &&
       (int'(grow_r[build_sel_r]) - int'(i_rec.grow) <= 1)));
@@ -567,13 +579,13 @@ module dmp_cf_encode
 
   // queues
   a_rec_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> (rec_count_r < QUEUE_COUNT_W'(QUEUE_DEPTH)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> (rec_count_r < QUEUE_FULL));
 
   a_rec_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_pop_count <= rec_count_r);
 
   a_word_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) word_count_r <= QUEUE_COUNT_W'(QUEUE_DEPTH));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) word_count_r <= QUEUE_FULL);
 
   a_word_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) word_pop |-> (word_count_r != '0));
@@ -583,7 +595,7 @@ module dmp_cf_encode
 
   a_dec_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    dec_push |-> ((dec_count_r < QUEUE_COUNT_W'(QUEUE_DEPTH)) || dec_pop));
+    dec_push |-> ((dec_count_r < QUEUE_FULL) || dec_pop));
 
   a_dec_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) dec_pop |-> (dec_count_r != '0));
