@@ -189,12 +189,12 @@ module tb_cf_encode;
 
   // positions with one in eight at a matrix edge
   function automatic int random_d();
-    if ($urandom_range(0, 7) == 0) return $urandom_range(0, 1) ? 0 : MAX_D;
+    if ($urandom_range(0, 7) == 0) return ($urandom_range(0, 1) != 0) ? 0 : MAX_D;
     return $urandom_range(0, MAX_D);
   endfunction
 
   function automatic int random_grow();
-    if ($urandom_range(0, 7) == 0) return $urandom_range(0, 1) ? 0 : MAX_GROW;
+    if ($urandom_range(0, 7) == 0) return ($urandom_range(0, 1) != 0) ? 0 : MAX_GROW;
     return $urandom_range(0, MAX_GROW);
   endfunction
 
@@ -238,7 +238,7 @@ module tb_cf_encode;
     flag       = $urandom_range(0, 1);
     r.rec      = make_record(d, grow, $urandom_range(0, 255), $urandom_range(0, 255), flag, !flag);
     r.raw      = 1'b1;
-    r.reason   = $urandom_range(0, 1) ? RAW_ERROR : RAW_DISABLED;
+    r.reason   = ($urandom_range(0, 1) != 0) ? RAW_ERROR : RAW_DISABLED;
     r.first    = 1'b1;
     r.last     = 1'b1;
     r.load_end = 1'b0;
@@ -308,7 +308,7 @@ module tb_cf_encode;
             out_end !== exp.load_end) begin
           if (errors < 20) begin
             $error(
-              "word %0d: got %08h kind %0d reason %0d end %0d, expected %08h kind %0d reason %0d end %0d",
+              "word %0d: got %08h %0d %0d %0d, expected %08h %0d %0d %0d (data kind reason end)",
               words_seen, out_data, out_kind, out_reason, out_end, exp.data, exp.kind, exp.reason,
               exp.load_end);
           end
@@ -351,12 +351,12 @@ module tb_cf_encode;
     r.first    = 1'b1;
     r.last     = 1'b0;
     r.load_end = 1'b0;
-    r.rec      = make_record(10, 5, 8'h03, 50);
+    r.rec      = make_record(10, 5, 'h03, 50);
     item.push_back(r);
     r.first    = 1'b0;
     r.last     = 1'b1;
     r.load_end = 1'b1;
-    r.rec      = make_record(11, 5, 8'h01, 90);
+    r.rec      = make_record(11, 5, 'h01, 90);
     item.push_back(r);
     load_items.push_back(item);
     end_load();
@@ -383,7 +383,8 @@ module tb_cf_encode;
     end
     run_phase("edges", 3, 70);
     for (int rep = 0; rep < 40; rep++) begin
-      add_piece($urandom_range(0, 1) ? 0 : MAX_D, $urandom_range(0, 1) ? 0 : MAX_GROW, 9, 8'hFF);
+      add_piece(($urandom_range(0, 1) != 0) ? 0 : MAX_D, ($urandom_range(0, 1) != 0) ? 0 : MAX_GROW,
+                9, 'hFF);
       end_load();
     end
     run_phase("edge_corners_full", 0, 100);
@@ -394,7 +395,7 @@ module tb_cf_encode;
   task automatic test_single_fallback();
     int span;
     for (int i = 0; i < THROUGHPUT_RECORDS; i++) begin
-      add_piece(random_d(), random_grow(), 1, (i % 2) ? 8'h81 : 8'h09);
+      add_piece(random_d(), random_grow(), 1, (i % 2 != 0) ? 'h81 : 'h09);
       if (i % 8 == 7) end_load();
     end
     end_load();
@@ -405,7 +406,7 @@ module tb_cf_encode;
       errors++;
     end
     for (int i = 0; i < 60; i++) begin
-      add_piece(random_d(), random_grow(), 1, $urandom_range(0, 1) ? 8'h81 : 8'h09);
+      add_piece(random_d(), random_grow(), 1, ($urandom_range(0, 1) != 0) ? 'h81 : 'h09);
       end_load();
     end
     run_phase("single_fallback_stalled", 2, 50);
@@ -415,7 +416,7 @@ module tb_cf_encode;
   task automatic test_throughput();
     int in_span;
     int out_span;
-    int one_word[6] = '{8'h01, 8'h03, 8'h11, 8'h33, 8'h77, 8'h10};
+    int one_word[6] = '{'h01, 'h03, 'h11, 'h33, 'h77, 'h10};
     for (int i = 0; i < THROUGHPUT_RECORDS; i++) begin
       add_piece(random_d(), random_grow(), 1, one_word[$urandom_range(0, 5)]);
       if (i % 16 == 15) end_load();
