@@ -245,10 +245,12 @@ encoded as follows:
    repeat until no hit pixel is left.
 
 Every word of the piece carries the lowest FINE of its records. A piece of
-*R* records that needs *W* <= *R* words is sent as its *W* words in the order
-they were made. A piece with *W* > *R* falls back: its *R* records are sent
-unchanged, as records, in entry order, and no word of it is sent. A piece
-never sends some words and then its records.
+*R* records that needs 1 <= *W* <= *R* words is sent as its *W* words in the
+order they were made. A piece with *W* > *R* falls back: its *R* records are
+sent unchanged, as records, in entry order, and no word of it is sent. A piece
+whose records hold no hit pixel (PATTERN 0, so *W* = 0) falls back too, so
+that no record disappears. A piece never sends some words and then its
+records.
 
 A single record with PATTERN 0x09 or 0x81, for example, needs two words and
 falls back. Two entries in one piece, *D* 10 and 11 at GROW 5, PATTERN 0x03
