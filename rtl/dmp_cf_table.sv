@@ -42,8 +42,9 @@ module dmp_cf_table
   localparam int WIDE_DCOLUMN_W = DCOLUMN_W + 1;
   localparam int WIDE_GROW_W = GROW_W + 1;
 
-  // Frame bits below the diagonal are 0 and the diagonal is 1, so only the
-  // pairs i < j are stored, column by column.
+  // Membership is symmetric and frame bits below the diagonal are 0, and
+  // both have a set diagonal, so only the pairs i < j are stored, column by
+  // column.
   localparam int NUM_PAIRS = LOAD_MAX * (LOAD_MAX - 1) / 2;
 
   typedef logic [NUM_PAIRS-1:0] pair_vec_t;
@@ -75,8 +76,9 @@ module dmp_cf_table
   entry_vec_t [   NUM_BANKS-1:0]               raw_r;
   entry_vec_t [   NUM_BANKS-1:0]               linkable_r;
   logic       [   NUM_BANKS-1:0]               disabled_r;
-  entry_vec_t [   NUM_BANKS-1:0][LOAD_MAX-1:0] member_r;
+  pair_vec_t  [   NUM_BANKS-1:0]               member_r;
   pair_vec_t  [   NUM_BANKS-1:0]               near_r;
+  entry_vec_t [   NUM_BANKS-1:0][LOAD_MAX-1:0] member;
 
   // ===========================================================================
   // Bank state
@@ -221,11 +223,11 @@ module dmp_cf_table
         end
         if (open) disabled_r[b] <= !i_rec_cfg.enable;
 
-        // column of the new entry, and its own row cleared
+        // own row cleared, neighbours in its column set
         for (int j = 1; j < LOAD_MAX; j++) begin
           for (int i = 0; i < j; i++) begin
-            if (fill_next_r[j]) near_r[b][pair_index(i, j)] <= adjacent[i];
-            else if (fill_next_r[i]) near_r[b][pair_index(i, j)] <= 1'b0;
+            if (fill_next_r[i]) near_r[b][pair_index(i, j)] <= 1'b0;
+            else if (fill_next_r[j] && adjacent[i]) near_r[b][pair_index(i, j)] <= 1'b1;
           end
         end
       end
@@ -284,7 +286,23 @@ module dmp_cf_table
   // vector in the cycle after the write. The next record compares against
   // the stored entry and flags, which are written at once, so only the
   // membership lags, and it is complete one cycle after the last write.
+  //
+  // Pairs of an entry with later ones are cleared when it is written, so a
+  // merge only sets the pairs of its union, and no entry joins a cluster
+  // before its own merge.
   entry_vec_t merge_union;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int i = 0; i < LOAD_MAX; i++) begin
+        for (int j = 0; j < LOAD_MAX; j++) begin
+          if (j > i) member[b][i][j] = member_r[b][pair_index(i, j)];
+          else if (j < i) member[b][i][j] = member_r[b][pair_index(j, i)];
+          else member[b][i][j] = 1'b1;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -305,15 +323,21 @@ module dmp_cf_table
     merge_union = merge_self_r;
     for (int b = 0; b < NUM_BANKS; b++) begin
       for (int j = 0; j < LOAD_MAX; j++) begin
-        if (merge_links_r[b][j]) merge_union |= member_r[b][j];
+        if (merge_links_r[b][j]) merge_union |= member[b][j];
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      for (int i = 0; i < LOAD_MAX; i++) begin
-        if (merge_bank_r[b] && merge_union[i]) member_r[b][i] <= merge_union;
+      for (int j = 1; j < LOAD_MAX; j++) begin
+        for (int i = 0; i < j; i++) begin
+          if (write && write_bank[b] && fill_next_r[i]) begin
+            member_r[b][pair_index(i, j)] <= 1'b0;
+          end else if (merge_bank_r[b] && merge_union[i] && merge_union[j]) begin
+            member_r[b][pair_index(i, j)] <= 1'b1;
+          end
+        end
       end
     end
   end
@@ -373,7 +397,7 @@ module dmp_cf_table
   assign o_entry_valid = valid_r;
   assign o_entry_raw   = raw_r;
   assign o_disabled    = disabled_r;
-  assign o_member      = member_r;
+  assign o_member      = member;
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -405,12 +429,10 @@ module dmp_cf_table
       if (closed_r[b]) begin
         for (int i = 0; i < LOAD_MAX; i++) begin
           if (valid_r[b][i]) begin
-            if (!member_r[b][i][i]) member_ok[b] = 1'b0;
-            if ((member_r[b][i] & ~valid_r[b]) != '0) member_ok[b] = 1'b0;
-            if (!linkable_r[b][i] && (member_r[b][i] != (entry_vec_t'(1) << i)))
-              member_ok[b] = 1'b0;
+            if ((member[b][i] & ~valid_r[b]) != '0) member_ok[b] = 1'b0;
+            if (!linkable_r[b][i] && (member[b][i] != (entry_vec_t'(1) << i))) member_ok[b] = 1'b0;
             for (int j = 0; j < LOAD_MAX; j++) begin
-              if (member_r[b][i][j] && (member_r[b][j] != member_r[b][i])) member_ok[b] = 1'b0;
+              if (member[b][i][j] && (member[b][j] != member[b][i])) member_ok[b] = 1'b0;
             end
           end
         end
