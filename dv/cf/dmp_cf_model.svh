@@ -204,7 +204,8 @@ class dmp_cf_model;
       words.push_back(make_cluster(column, row, fine_low, map));
     end
 
-    if (words.size() <= piece.size()) begin
+    // a piece without hit pixels falls back too, so no record disappears
+    if (words.size() >= 1 && words.size() <= piece.size()) begin
       foreach (words[w]) push(words[w], KIND_CLUSTER, CNT_CLUSTERS);
     end else begin
       pieces_fallen_back++;

@@ -154,7 +154,7 @@ class dmp_cf_stream;
       s       = int'(rng.range(0, 3));
       time_ps = crossing * CROSSING_PS + rng.range(0, CROSSING_PS - 1);
       word    = make_record(s * 64 + int'(rng.range(0, 63)), int'(rng.range(0, 63)),
-                            int'(rng.range(1, 255)), fine_of(time_ps));
+                            int'(rng.range(0, 255)), fine_of(time_ps));
       if (rng.chance(error_pm)) word[0] = 1'b1;
       if (rng.chance(error_pm)) word[9] = 1'b1;
       add_record(s, time_ps, word);

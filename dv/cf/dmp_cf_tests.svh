@@ -407,7 +407,7 @@ class dmp_cf_tests;
         gg = grow + int'(rng.range(0, 2)) - 1;
         if (dd < 0 || dd > 255) dd = d;
         if (gg < 0 || gg > 63) gg = grow;
-        record(dd, gg, int'(rng.range(1, 255)), int'(rng.range(0, 191)), rng.chance(50), rng.chance(50));
+        record(dd, gg, int'(rng.range(0, 255)), int'(rng.range(0, 191)), rng.chance(50), rng.chance(50));
       end
     end
     header();
@@ -587,8 +587,18 @@ class dmp_cf_tests;
     record(43, 9, 8'h0F, 5);
     header();
 
+    // pieces without hit pixels, alone and beside hit groups
+    record(70, 7, 8'h00, 5);
+    record(71, 7, 8'h00, 6);
+    record(90, 7, 8'h00, 5);
+    record(91, 7, 8'h01, 6);
+    record(91, 7, 8'h00, 7);
+    env.source.push_idle();
+    record(30, 30, 8'h00, 9);
+    header();
+
     // every pattern of one record, alone and beside a neighbour
-    for (int pattern = 1; pattern < 256; pattern++) begin
+    for (int pattern = 0; pattern < 256; pattern++) begin
       record(2 * (pattern % 64) + 100, pattern % 60, pattern, pattern % 192);
       if (pattern % 3 == 0) record(2 * (pattern % 64) + 101, pattern % 60, 8'h0F, 0);
       if (pattern % 16 == 0) header();
@@ -602,7 +612,7 @@ class dmp_cf_tests;
       d    = int'(rng.range(1, 254));
       grow = int'(rng.range(1, 62));
       for (int i = 0; i < int'(rng.range(1, 6)); i++)
-        record(d + int'(rng.range(0, 2)) - 1, grow + int'(rng.range(0, 2)) - 1, int'(rng.range(1, 255)), i);
+        record(d + int'(rng.range(0, 2)) - 1, grow + int'(rng.range(0, 2)) - 1, int'(rng.range(0, 255)), i);
       if (rng.chance(500)) header();
       else env.source.push_idle();
     end
