@@ -191,3 +191,45 @@ its checks as they stood, and each was fixed.
      - Synthesis of the large build missed 480 MHz by 68.5 ps at the free check of a sector buffer, behind the request FIFO read and the stream-bit lookup.
      - The request at the FIFO head is held in its own register with its stream bit, and its age against the live crossing is kept from flops. Cycle behaviour is unchanged.
      - make synth, make pnr (buffer runs)
+
+5. Findings of the Cluster Finder Review
+=========================================
+
+The plan of the cluster finder was reviewed the same way before its design,
+by working cases through it against the EOC's output format. The findings and
+their covering tests are listed below.
+
+.. list-table:: Cluster finder review
+   :header-rows: 1
+   :widths: 5 8 30 30 27
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covering test
+   * - CF1
+     - medium
+     - One record with PATTERN 0x09 (rows 40 and 43 of one column) needs two words. An encoder that sends words as it makes them has sent the first before it knows, so it either sends two words for one record or sends a pixel twice.
+     - Words are made into a buffer of the piece, generation stops at *R* + 1 words, and the piece leaves as words or as records only after the decision.
+     - cf_fallback (back-to-back single records with 0x09 and 0x81), cf_encode_s1 and _s2, the encoder assertions that a piece's words never exceed its records and never precede its records
+   * - CF2
+     - medium
+     - Loads alternating 12 and 4 records back to back, the rated mean of 8: with two banks the short load closes while the long one drains, the input waits 7 cycles a pair, and the drain falls to about 346 M words/s against 360 M sent.
+     - Three banks (filling, waiting, draining), and the datasheet states the latency from a closing word to the first handover.
+     - cf_target_drain (back-to-back Poisson crossings, output ready low on 10% of cycles), cf_target_chained, the latency check of cf_table_s1 and _s2
+   * - CF3
+     - medium
+     - The word 0x4000_0800 reads as pixel (128, 1) as a record and as pixel (128, 0) as a cluster word, so a link with one control flag cannot decode the output.
+     - Every output word carries a 2-bit kind that holds with the data, the datasheet says the link must carry both bits, and the block is not offered as a drop-in behind the EOC.
+     - every cluster finder top-level test (the sink decodes by kind), a_output_held at the top level
+   * - CF4
+     - medium
+     - Triggered mode, window 4, output stalled during a 32-record drain: empty-window and timeout headers keep arriving, take no bank and had no bound on their storage, so a design following the stall rule drops or reorders them.
+     - A header queue of 16 entries, each tagged with the loads closed ahead of it, and a full queue stalls the input.
+     - cf_headers (header bursts against a stalled output, queue full)
+   * - CF5
+     - medium
+     - A CTRL write setting ENABLE to 0 in mid-load: one rule made the later records raw and another kept the load's value, and the load a write reached depended on stall timing, so the output was not a function of the input words.
+     - A load uses the CTRL value in force in the cycle its first record transfers, a write is in force from the cycle after its answer, and the model follows the transfer cycles and CTRL changes it observes.
+     - cf_ctrl (writes answered in the cycle of a load's first record and in mid-load, under backpressure)
