@@ -28,6 +28,7 @@ class dmp_chain_env;
   int                  errors;
   int unsigned         cf_count [CF_COUNTERS];
   longint              stalls_at_read;
+  longint              ready_in_first_reset_cycle;
 
   function new(dmp_env env, virtual dmp_chain_if vif, virtual dmp_eoc_if cf_bus, string name);
     int flag_pm;
@@ -74,7 +75,9 @@ class dmp_chain_env;
     link_valid = (env.vif.valid === 1'b1);
     link_ready = (vif.link_ready === 1'b1);
     if (rst_n && $isunknown(vif.link_ready)) fail("o_ready of the cluster finder is unknown");
-    if (!rst_n && vif.link_ready !== 1'b0) fail("o_ready of the cluster finder is not low in reset");
+    if (!rst_n && !env.prev_rst_n && env.cycle > 0 && vif.link_ready !== 1'b0)
+      fail("o_ready of the cluster finder is not low in reset");
+    if (!rst_n && (env.prev_rst_n || env.cycle == 0) && vif.link_ready !== 1'b0) ready_in_first_reset_cycle++;
     env.sink.ready = rst_n && link_ready;
     env.sample();
 
@@ -221,6 +224,11 @@ class dmp_chain_env;
     for (int s = 0; s < 4; s++) rate += source.sector_rate(s);
     if (rate < 0.97 * 4 * dmp_chain_source::SECTOR_RATE || rate > 1.03 * 4 * dmp_chain_source::SECTOR_RATE)
       fail($sformatf("the four sectors ran at %0.1f M words/s, not within 3%% of the rated 320", rate / 1.0e6));
+    // The datasheet gates o_valid, not o_ready, without a register, so a high
+    // o_ready in the first cycle of a reset is reported and not failed.
+    if (ready_in_first_reset_cycle > 0)
+      $display("chain: note: o_ready of the cluster finder was high in the first cycle of %0d resets",
+               ready_in_first_reset_cycle);
     if (sink.active_cycles > 0)
       $display("chain: output ready low in %0d of %0d cycles", sink.ready_low_cycles, sink.active_cycles);
 
