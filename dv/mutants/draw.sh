@@ -3,17 +3,20 @@
 # draw.sh : draw mutant lines and their faults
 # =============================================================================
 #
-# Usage: dv/mutants/draw.sh [-s SEED] [-o TABLE] [-a COUNT]
+# Usage: dv/mutants/draw.sh [-s SEED] [-o TABLE] [-a COUNT] [-b BLOCK]
 #
 #   -s SEED    key of the draw (first draw: dampier-eoc-mutants-1)
 #   -o TABLE   table to write (default: dv/mutants/mutants.tsv)
 #   -a COUNT   add COUNT rows to an existing table, with a seed of its own
+#   -b BLOCK   units to draw from: eoc (default) or cluster_finder
 #
 # The draw depends only on the seed and the RTL, so running it again on the
 # same commit gives the same rows. An existing table is never overwritten,
 # because rows leave it only when they no longer build or their line is gone.
 # A later draw adds rows after the live ones, skips lines that a row already
 # holds, and tops up the units and classes that fell short of their share.
+# The first draw of a companion block adds its own rows in the same way, with
+# shares taken over that block's units alone.
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
@@ -24,13 +27,15 @@ per_class=15
 total=$((2 * per_class))
 append=0
 seed_given=0
+block=eoc
 
-while getopts "s:o:a:" option; do
+while getopts "s:o:a:b:" option; do
   case $option in
     s) seed=$OPTARG; seed_given=1 ;;
     o) table=$OPTARG ;;
     a) append=$OPTARG ;;
-    *) echo "usage: $0 [-s SEED] [-o TABLE] [-a COUNT]" >&2; exit 2 ;;
+    b) block=$OPTARG ;;
+    *) echo "usage: $0 [-s SEED] [-o TABLE] [-a COUNT] [-b BLOCK]" >&2; exit 2 ;;
   esac
 done
 
@@ -50,8 +55,18 @@ if ((append > 0)); then
   fi
 fi
 
-units=(edge_extractor deskew word_assembler asm_lost latency_buffer slot_store
-       event_builder regfile timebase fifo ram_sp)
+case $block in
+  eoc)
+    units=(edge_extractor deskew word_assembler asm_lost latency_buffer slot_store
+           event_builder regfile timebase fifo ram_sp) ;;
+  cluster_finder)
+    units=(cf_input cf_table cf_walk cf_encode cf_output cf_regfile)
+    if ((append == 0)) || grep -q $'\tcf_[a-z]*\t' "$table"; then
+      echo "error: the cluster finder's first draw adds its rows once (-a COUNT)" >&2
+      exit 1
+    fi ;;
+  *) echo "error: no block $block" >&2; exit 2 ;;
+esac
 
 work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
@@ -317,7 +332,9 @@ for unit in "${units[@]}"; do
     "$(awk -F'\t' -v u="$unit" '$1 == u && $4 == "control"' "$work/candidates.tsv" | wc -l)" \
     "$(awk -F'\t' -v u="$unit" '$1 == u && $4 == "datapath"' "$work/candidates.tsv" | wc -l)"
 done > "$work/counts"
-if ((append > 0)); then
+if [[ $block != eoc ]]; then
+  operators quota "$append" "$((append / 2))" < "$work/counts" > "$work/quota"
+elif ((append > 0)); then
   live=$(grep -cE '^M[0-9]+'$'\t' "$table" || true)
   operators quota "$((live + append))" "$(((live + append) / 2))" < "$work/counts" > "$work/share"
   operators refill "$append" "$table" "$work/share" < "$work/counts" > "$work/quota"
@@ -331,6 +348,19 @@ sed 's/^/  /' "$work/counts"
 # -----------------------------------------------------------------------------
 # Catching test
 # -----------------------------------------------------------------------------
+# Cluster finder units without a testbench of their own are caught by the
+# top-level test aimed at their function, else by the random stream.
+cf_catching_test() {
+  local unit=$1 text=$2
+  case $unit:$text in
+    *cfg* | *ctrl* | *CTRL*)                            echo test:cf_ctrl ;;
+    cf_regfile:*err* | cf_regfile:*refuse* | cf_regfile:*addr* | cf_regfile:*ready*)
+                                                        echo test:cf_registers ;;
+    cf_output:*hdr* | cf_output:*tag* | cf_output:*due*) echo test:cf_headers ;;
+    *)                                                  echo test:cf_random_s1 ;;
+  esac
+}
+
 catching_test() {
   local unit=$1 text=$2
 
@@ -342,6 +372,9 @@ catching_test() {
   # The flop array is used by the small build only, and the unit tests
   # build the large one.
   case $unit in
+    cf_table | cf_walk)                 echo unit:cf_table; return ;;
+    cf_encode)                          echo unit:cf_encode; return ;;
+    cf_input | cf_output | cf_regfile)  cf_catching_test "$unit" "$text"; return ;;
     word_assembler | asm_lost)          echo unit:word_assembler; return ;;
     latency_buffer | slot_store | fifo) echo unit:latency_buffer; return ;;
     ram_sp)                             echo top:small:random; return ;;

@@ -95,13 +95,14 @@ if list_words "$waivers" | awk -F'\t' 'NF < 2 || $2 == "" { bad = 1 } END { exit
   exit 1
 fi
 
-# test-list entry for a table test: unit:NAME, top:BUILD:TEST
+# test-list entry for a table test: unit:NAME, top:BUILD:TEST, test:LIST_NAME
 list_name() {
   case $1 in
     unit:latency_buffer) echo latency_buffer_large_s1 ;;
     unit:*)              echo "${1#unit:}_s1" ;;
     top:*:random)        IFS=: read -r _ build _ <<< "$1"; echo "top_random_${build}_s1" ;;
     top:*:*)             IFS=: read -r _ build test <<< "$1"; echo "top_${test}_${build}" ;;
+    test:*)              echo "${1#test:}" ;;
     *)                   return 1 ;;
   esac
 }
