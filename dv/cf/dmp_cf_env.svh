@@ -45,6 +45,15 @@ class dmp_cf_env;
   bit [31:0] last_transfer_ctrl_value;
   longint    stall_cycles;
 
+  // register reads under traffic
+  longint    count_first[CF_NUM_COUNTERS];
+  longint    count_second[CF_NUM_COUNTERS];
+  bit        strict_counter_reads;
+  longint    counter_reads_checked;
+  longint    counter_reads_unchecked;
+  longint    clears_with_step;
+  int        cleared_field = -1;
+
   longint    drain_limit = 200000;
   int        errors;
 
@@ -126,6 +135,14 @@ class dmp_cf_env;
 
     sink.sample(vif, cycle, cycle_out);
 
+    // A counter read leaves out the events of the last two access cycles. A
+    // step in the second cycle makes the two readings of that rule differ,
+    // so such reads are checked only in the strict test.
+    if (apb.state == dmp_cf_apb::APB_ACCESS && apb.access_cycles == 1) count_first = model.count;
+    if (apb.state == dmp_cf_apb::APB_ACCESS && apb.access_cycles == 2) count_second = model.count;
+    if (cleared_field >= 0 && model.count[cleared_field] > 0) clears_with_step++;
+    cleared_field = -1;
+
     if (ctrl_due) begin
       ctrl_now           = ctrl_next;
       ctrl_due           = 1'b0;
@@ -158,14 +175,46 @@ class dmp_cf_env;
     if (request.slverr != expect_error)
       fail($sformatf("%s of %05h (data %08h) answered with o_pslverr %0b", request.write ? "write" : "read",
                      request.addr, request.wdata, request.slverr));
+    if (!request.write && !expect_error) read_answered(request);
     if (!request.write || expect_error) return;
     if (request.addr == CF_ADDR_CTRL) begin
       ctrl_next = request.wdata & CF_CTRL_MASK;
       ctrl_due  = 1'b1;
       ctrl_writes++;
     end else if (request.addr >= CF_ADDR_COUNT && request.addr < count_addr(CF_NUM_COUNTERS)) begin
-      model.clear((request.addr - CF_ADDR_COUNT) / 4);
+      cleared_field = (request.addr - CF_ADDR_COUNT) / 4;
+      model.clear(cleared_field);
     end
+  endfunction
+
+  // PIECES and LOADS_CUT step inside the block, so they are checked only when quiet
+  function void read_answered(dmp_cf_apb_request request);
+    int field;
+    if ($isunknown(vif.prdata)) fail($sformatf("read of %05h returns unknown bits", request.addr));
+    case (request.addr)
+      CF_ADDR_ID:
+        if (request.rdata != CF_ID) fail($sformatf("ID reads %08h", request.rdata));
+      CF_ADDR_CTRL:
+        if (request.rdata != ctrl_now) fail($sformatf("CTRL reads %08h, %08h in force", request.rdata, ctrl_now));
+      CF_ADDR_STATUS: begin
+        if ((request.rdata & ~32'h001F_0131) != 0 || request.rdata[5:4] > 3 ||
+            request.rdata[20:16] > CF_HEADER_DEPTH)
+          fail($sformatf("STATUS reads %08h", request.rdata));
+      end
+      default: begin
+        field = (request.addr - CF_ADDR_COUNT) / 4;
+        if (field == CNT_PIECES || field == CNT_LOADS_CUT) begin
+        end else if (strict_counter_reads || count_first[field] == count_second[field]) begin
+          counter_reads_checked++;
+          if (longint'(request.rdata) != count_second[field])
+            fail($sformatf("COUNT[%0d] %s set up in cycle %0d reads %0d, %0d with the events of access cycles 1 and 2 (%0d with cycle 1 only)",
+                           field, counter_name(field), request.setup_cycle, request.rdata, count_second[field],
+                           count_first[field]));
+        end else begin
+          counter_reads_unchecked++;
+        end
+      end
+    endcase
   endfunction
 
   function void schedule_reset(longint from_cycle, longint cycles);
@@ -273,6 +322,8 @@ class dmp_cf_env;
              model.longest_piece);
     $display("cover: loads opened in the answer cycle of a CTRL write %0d, in the cycle after %0d, writes inside a load %0d",
              opened_at_answer, opened_after_answer, writes_in_load);
+    $display("cover: counter reads checked %0d, left unchecked for a step in access cycle 2 %0d, clears with a step in their cycle %0d",
+             counter_reads_checked, counter_reads_unchecked, clears_with_step);
     $display("env: spans checked %0d, dropped by reset %0d, resets %0d, CTRL writes %0d, APB reads %0d writes %0d refused %0d",
              sb.spans_checked, sb.spans_dropped, resets, ctrl_writes, apb.reads, apb.writes, apb.refused);
   endfunction

@@ -28,7 +28,7 @@ class dmp_cf_tests;
   function bit known(string name);
     case (name)
       "random", "idle_inside", "loads", "headers", "repeats", "boundaries", "long", "fallback",
-      "ctrl", "registers", "reset", "target_rated", "target_drain":
+      "ctrl", "registers", "reset", "counter_reads", "target_rated", "target_drain":
         return 1'b1;
       default: return 1'b0;
     endcase
@@ -48,6 +48,7 @@ class dmp_cf_tests;
       "ctrl":         ctrl_test();
       "registers":    registers_test();
       "reset":        reset_test();
+      "counter_reads": counter_reads_test();
       "target_rated": target_rated_test();
       "target_drain": target_drain_test();
       default: ;
@@ -664,12 +665,13 @@ class dmp_cf_tests;
       end else begin
         env.wait_until(answer + offset - 1);
       end
+      // pairs of groups 70 bins apart, so TIME_WIN and ENABLE both change the words
       for (int i = 0; i < count; i++) begin
         dmp_cf_pixel_t pixels[$];
         pixels = {};
-        add_pixel(pixels, 2 * (40 + i), 100 + 2 * (i % 2));
-        add_pixel(pixels, 2 * (40 + i) + 1, 100 + 2 * (i % 2));
-        add_pixel(pixels, 2 * (40 + i) + 2, 101 + 2 * (i % 2));
+        add_pixel(pixels, 2 * (20 + 3 * i) + 1, 100 + 8 * (i % 2));
+        add_pixel(pixels, 2 * (20 + 3 * i) + 2, 100 + 8 * (i % 2));
+        add_pixel(pixels, 2 * (20 + 3 * i) + 2, 101 + 8 * (i % 2));
         pixels_to_records(pixels, 10 + 40 * (i % 3), 70);
       end
       if (rng.chance(500)) header();
@@ -794,6 +796,35 @@ class dmp_cf_tests;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Counter reads under traffic
+  // ---------------------------------------------------------------------------
+  // Every read is checked against the count after its second access cycle.
+  task counter_reads_test();
+    dmp_cf_stream stream;
+    int           fields[6] = '{CNT_RECORDS, CNT_HEADERS, CNT_CLUSTERS, CNT_RAW_ERROR, CNT_RAW_FALLBACK, CNT_STALLS};
+
+    env.strict_counter_reads = 1'b1;
+    stream                     = new_stream();
+    stream.cycles_per_crossing = 9;
+    stream.error_pm            = 100;
+    stream.random_pm           = 300;
+    offer_policy(20, 0, 500, 0);
+    env.sink.ready_low_pm = 200;
+    stream.start(env.cycle);
+    env.source.stream        = stream;
+    env.source.record_budget = 20000;
+    while (env.source.busy()) begin
+      int unsigned value;
+      bit          slverr;
+      env.read(count_addr(fields[int'(rng.range(0, 5))]), value, slverr);
+    end
+    env.source.stream = null;
+    env.source.push_idle();
+    env.drain();
+    records_limit = 1;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Targets
   // ---------------------------------------------------------------------------
   task target_rated_test();
@@ -844,6 +875,40 @@ class dmp_cf_tests;
     $display("TARGET Drain rate: %.1f M words/s, %.4f words per cycle (limit 360 M words/s) %s",
              per_cycle * CF_CLOCK_HZ / 1.0e6, per_cycle, verdict);
     if (per_cycle < DRAIN_LIMIT) target_misses++;
+
+    // loads of 12 and 4 records in turn, the case that needs the third bank
+    begin
+      dmp_cf_traffic traffic;
+      longint        words_before;
+      longint        start;
+      traffic      = new(int'(rng.range(1, 1000)));
+      words_before = env.in_words;
+      start        = env.cycle + 1;
+      for (int k = 0; k < 2000; k++) begin
+        for (int size = 12; size >= 4; size -= 8) begin
+          int count;
+          header();
+          count = 0;
+          while (count < size) begin
+            dmp_cf_pixel_t pixels[$];
+            dmp_cf_group_t groups[$];
+            traffic.particle(pixels);
+            dmp_cf_traffic::groups(pixels, groups);
+            foreach (groups[g]) begin
+              if (count < size)
+                record(int'(groups[g].sector) * 64 + int'(groups[g].dcol), int'(groups[g].grow),
+                       int'(groups[g].pattern), int'(rng.range(0, 191)));
+              count++;
+            end
+          end
+        end
+      end
+      env.source.push_idle();
+      env.drain();
+      per_cycle = real'(env.in_words - words_before) / real'(env.last_in_cycle - start + 1);
+      $display("target: loads of 12 and 4 records in turn, %.1f M words/s, %.4f words per cycle",
+               per_cycle * CF_CLOCK_HZ / 1.0e6, per_cycle);
+    end
     records_limit = 1;
   endtask
 
