@@ -51,7 +51,7 @@ class dmp_chain_env;
 
   function void fail(string msg);
     errors++;
-    $display("ERROR chain: cycle %0d: %s", env.cycle, msg);
+    if (errors <= 20) $display("ERROR chain: cycle %0d: %s", env.cycle, msg);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -224,6 +224,7 @@ class dmp_chain_env;
     for (int s = 0; s < 4; s++) rate += source.sector_rate(s);
     if (rate < 0.97 * 4 * dmp_chain_source::SECTOR_RATE || rate > 1.03 * 4 * dmp_chain_source::SECTOR_RATE)
       fail($sformatf("the four sectors ran at %0.1f M words/s, not within 3%% of the rated 320", rate / 1.0e6));
+
     // The datasheet gates o_valid, not o_ready, without a register, so a high
     // o_ready in the first cycle of a reset is reported and not failed.
     if (ready_in_first_reset_cycle > 0)
