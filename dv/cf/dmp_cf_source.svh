@@ -155,6 +155,8 @@ class dmp_cf_stream;
       time_ps = crossing * CROSSING_PS + rng.range(0, CROSSING_PS - 1);
       word    = make_record(s * 64 + int'(rng.range(0, 63)), int'(rng.range(0, 63)),
                             int'(rng.range(0, 255)), fine_of(time_ps));
+      // other sources may send FINE above 191
+      if (rng.chance(100)) word[8:1] = 8'(rng.range(192, 255));
       if (rng.chance(error_pm)) word[0] = 1'b1;
       if (rng.chance(error_pm)) word[9] = 1'b1;
       add_record(s, time_ps, word);

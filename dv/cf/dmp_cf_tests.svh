@@ -35,6 +35,7 @@ class dmp_cf_tests;
   endfunction
 
   task run(string name);
+    model_check();
     env.wait_cycles(12);
     case (name)
       "random":       random_test();
@@ -55,6 +56,26 @@ class dmp_cf_tests;
     endcase
     end_test();
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Model against the examples of the datasheet
+  // ---------------------------------------------------------------------------
+  function void model_check();
+    dmp_cf_model model;
+    bit [31:0]   seen[$];
+    model = new();
+    model.word_in(make_record(10, 5, 8'h03, 50), 1'b0, CF_CTRL_RESET);
+    model.word_in(make_record(11, 5, 8'h01, 90), 1'b0, CF_CTRL_RESET);
+    model.word_in(32'h0, 1'b1, CF_CTRL_RESET);
+    model.word_in(make_record(10, 5, 8'h09, 50), 1'b0, CF_CTRL_RESET);
+    model.word_in(make_record(30, 5, 8'h81, 50), 1'b0, CF_CTRL_RESET);
+    model.word_in(32'h0, 1'b1, CF_CTRL_RESET);
+    foreach (model.expected[i]) seen.push_back(model.expected[i].data);
+    if (seen.size() != 4 || seen[0] != 32'h0A0A_1904 || seen[1] != 32'h0B0A_1900 ||
+        seen[2] != make_record(10, 5, 8'h09, 50) || seen[3] != make_record(30, 5, 8'h81, 50) ||
+        model.expected[2].kind != KIND_RECORD || model.expected[2].counter != CNT_RAW_FALLBACK)
+      env.fail("the model does not give the examples of the datasheet");
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Building blocks
@@ -349,6 +370,21 @@ class dmp_cf_tests;
       env.sink.stall_until = -1;
       env.wait_source();
     end
+
+    // a closing header that waits at the input still closes its load
+    env.drain();
+    env.sink.stall(env.cycle + 1, 1 << 30);
+    for (int i = 0; i < CF_HEADER_DEPTH - 1; i++) env.source.push(make_header(TYPE_TRIGGER, i, 7, 0, 3'b000), 1'b1);
+    for (int i = 0; i < 5; i++) record(90 + i, 12, 8'h21, i);
+    header();
+    for (int i = 0; i < 5; i++) record(120, 12 + i, 8'h12, i);
+    header();
+    env.wait_cycles(200);
+    env.read(CF_ADDR_STATUS, status, slverr);
+    if (status[0] != 1'b0 || status[20:16] != CF_HEADER_DEPTH)
+      env.fail($sformatf("STATUS reads %08h with the closing header waiting at the input", status));
+    env.sink.stall_until = -1;
+    env.drain();
 
     // header bursts and empty windows against long stalls
     stream                     = new_stream();
