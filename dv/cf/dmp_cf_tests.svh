@@ -438,13 +438,13 @@ class dmp_cf_tests;
       d    = int'(rng.range(0, 255));
       grow = int'(rng.range(0, 63));
       for (int i = 0; i < int'(rng.range(2, 32)); i++) begin
-        int dd;
-        int gg;
-        dd = d + int'(rng.range(0, 2)) - 1;
-        gg = grow + int'(rng.range(0, 2)) - 1;
-        if (dd < 0 || dd > 255) dd = d;
-        if (gg < 0 || gg > 63) gg = grow;
-        record(dd, gg, int'(rng.range(0, 255)), int'(rng.range(0, 191)), rng.chance(50), rng.chance(50));
+        int near_d;
+        int near_grow;
+        near_d = d + int'(rng.range(0, 2)) - 1;
+        near_grow = grow + int'(rng.range(0, 2)) - 1;
+        if (near_d < 0 || near_d > 255) near_d = d;
+        if (near_grow < 0 || near_grow > 63) near_grow = grow;
+        record(near_d, near_grow, int'(rng.range(0, 255)), int'(rng.range(0, 191)), rng.chance(50), rng.chance(50));
       end
     end
     header();
