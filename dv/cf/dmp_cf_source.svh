@@ -278,6 +278,15 @@ class dmp_cf_source;
     queue.push_back(word);
   endfunction
 
+  // ahead of every queued word but the one offered
+  function void push_next(bit [31:0] data, bit ctrl);
+    dmp_cf_word_t word;
+    word.data       = data;
+    word.ctrl       = ctrl;
+    word.not_before = 0;
+    queue.insert(holding && held_queued ? 1 : 0, word);
+  endfunction
+
   function void push_record(bit [31:0] data, longint not_before = 0);
     push(data, 1'b0, not_before);
   endfunction

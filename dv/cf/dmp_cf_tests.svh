@@ -781,6 +781,9 @@ class dmp_cf_tests;
     longint       first_cycle_transfers;
     longint       reads_in_reset;
     longint       writes_across_reset;
+    longint       full_queue_resets;
+    int unsigned  status;
+    bit           slverr;
 
     for (int round = 0; round < 8; round++) begin
       longint            at;
@@ -806,6 +809,17 @@ class dmp_cf_tests;
       length = int'(rng.range(1, 6));
       env.schedule_reset(at, length);
 
+      // a full header queue and a stalled output when the reset comes
+      if (round % 4 == 2) begin
+        env.sink.stall(env.cycle + 1, 400);
+        for (int i = 0; i < 24; i++) env.source.push_next(make_header(TYPE_TIMEOUT, i, i, 0, 3'b100), 1'b1);
+        at = env.cycle + 300;
+        env.schedule_reset(at, length);
+        env.wait_until(at - 20);
+        env.read(CF_ADDR_STATUS, status, slverr);
+        if (status[20:16] == CF_HEADER_DEPTH) full_queue_resets++;
+      end
+
       // an access whose setup lies in the last reset cycle or the first one after
       request = env.apb.post(1'b0, CF_ADDR_CTRL, 0, at + length - (round % 2));
       request.in_reset_ok = 1'b1;
@@ -825,8 +839,9 @@ class dmp_cf_tests;
       env.drain();
       env.check_registers();
     end
-    $display("cover: input words taken in the first cycle after reset %0d, accesses set up in reset %0d, writes across reset %0d",
-             first_cycle_transfers, reads_in_reset, writes_across_reset);
+    $display("cover: input words taken in the first cycle after reset %0d, accesses set up in reset %0d, writes across reset %0d, resets with a full header queue %0d",
+             first_cycle_transfers, reads_in_reset, writes_across_reset, full_queue_resets);
+    if (full_queue_resets == 0) env.fail("no reset came with a full header queue");
     if (first_cycle_transfers == 0) env.fail("no input word was taken in the first cycle after a reset");
     records_limit = 1;
   endtask
