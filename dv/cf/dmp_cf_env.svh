@@ -334,7 +334,7 @@ class dmp_cf_env;
     met     = sb.lossless_errors == 0 && sb.records_checked >= records_limit && sb.errors == 0;
     verdict = met ? "MET" : "MISSED";
     $display("TARGET Lossless: %0d errors over %0d records in %0d spans (limit 0 errors, %0d records) %s",
-             sb.lossless_errors + sb.errors, sb.records_checked, sb.spans_checked, records_limit,
+             sb.errors, sb.records_checked, sb.spans_checked, records_limit,
              verdict);
     return met ? 0 : 1;
   endfunction
