@@ -56,9 +56,9 @@ A word transfers at either stream port in a cycle with valid and ready both
 high. At the output, while ``o_valid`` is high and ``i_ready`` low,
 ``o_data`` and ``o_kind`` hold. ``o_valid`` is low while ``i_rst_n`` is low
 and in the first cycle after reset, and high in every later cycle, because
-idle words fill every cycle with nothing else to send. ``o_valid`` is gated
-by ``i_rst_n`` without a register, so it is already low in the first cycle
-of a reset.
+idle words fill every cycle with nothing else to send. ``o_valid`` and
+``o_ready`` are gated by ``i_rst_n`` without a register, so they are already
+low in the first cycle of a reset.
 
 The input holds up to two words that have transferred but not yet entered
 the table or the header queue. ``o_ready`` is low while it holds two. A
