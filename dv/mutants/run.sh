@@ -9,7 +9,7 @@
 #   -j JOBS     mutants run at once (default: processors)
 #   -o FOLDER   build folder (default: build/mutants)
 #   -r REV      copy a committed revision instead of the working tree
-#   -t SECONDS  wall-clock limit per test run (default: 300)
+#   -t SECONDS  wall-clock limit per test run (default: 300); a proof has 900
 #   ID ..       these rows only
 #
 # Without IDs the rows of the units in ci_units.txt are run. Every test runs in
@@ -32,6 +32,8 @@ jobs=$(nproc)
 out=build/mutants
 revision=
 timeout=300
+# The cluster finder's table proof runs for about three minutes alone.
+proof_timeout=900
 
 while getopts "aj:o:r:t:" option; do
   case $option in
@@ -202,7 +204,7 @@ EOF
     cp -a "$pristine/." "$folder/gold"
     cp "$root/dv/mutants/$proof" "$folder/proof.ys"
     cp "$root/dv/mutants/${proof%.ys}.blacklist" "$folder/" 2> /dev/null || true
-    if (cd "$folder/src" && TMPDIR=/tmp timeout "$timeout" yosys -q -s ../proof.ys) \
+    if (cd "$folder/src" && TMPDIR=/tmp timeout "$proof_timeout" yosys -q -s ../proof.ys) \
          > "$folder/proof.log" 2>&1; then
       printf 'EQUIVALENT\t%s\n' "$proof" > "$folder/result"
     else
