@@ -215,18 +215,18 @@ $(addprefix pnr-,$(PNR_RUNS)): pnr-%:
 # with the macros compared at their pins. The runs are those in the layout
 # folder, or PNR_RUNS. A missing netlist, a difference, no answer or a
 # time-out fails the run. Not part of ci.
-EQ_DIR      := $(BUILD_DIR)/eqcheck
+EQ_DIR      := $(BUILD_DIR)/equiv
 EQ_RUNS     := $(if $(filter command line environment,$(origin PNR_RUNS)),$(PNR_RUNS),$(notdir $(patsubst %/synth,%,$(wildcard $(PNR_DIR)/*/synth))))
 eq_routed    = $(PNR_DIR)/$(1)/flow/results/asap7/*/*/6_final.v
 eq_spec      = $(1):$(call pnr_top,$(1)):$(call pnr_enum,$(1)):$(call pnr_list,$(1)):$(call eq_routed,$(1)):$(PNR_DIR)/$(1)/synth/stages
 
-include tools/eqcheck.mk
+include tools/equiv.mk
 
-.PHONY: eqcheck
+.PHONY: equiv
 
-eqcheck: filelists
-	@test -n "$(EQ_RUNS)" || { echo "eqcheck: no layout runs in $(PNR_DIR)"; exit 1; }
-	@$(call eqcheck_run,$(EQ_DIR),$(foreach run,$(EQ_RUNS),$(call eq_spec,$(run))))
+equiv: filelists
+	@test -n "$(EQ_RUNS)" || { echo "equiv: no layout runs in $(PNR_DIR)"; exit 1; }
+	@$(call equiv_run,$(EQ_DIR),$(foreach run,$(EQ_RUNS),$(call eq_spec,$(run))))
 
 # -----------------------------------------------------------------------------
 # Gate level
