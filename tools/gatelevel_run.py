@@ -5,17 +5,13 @@
 """Runs the gate-level tests of a list on the synthesized netlist in Poppy,
 from unknown register values, and judges each run from its log."""
 
-import argparse
-import concurrent.futures
+import dataclasses
 import os
 import re
-import shlex
-import signal
-import subprocess
 import sys
-import time
 
-PASS_LINE = re.compile(r"^\s*TEST PASSED\s*$", re.MULTILINE)
+import runner
+
 ERROR_LINE = re.compile(r"^(ERROR|FATAL|TEST FAILED)|\bERROR gl:", re.MULTILINE)
 COMPARED = re.compile(r"^SCOREBOARD: (\d+) words seen, (\d+) expected, (\d+) compared "
                       r"\((\d+) records, (\d+) headers\), (\w+)", re.MULTILINE)
@@ -36,18 +32,9 @@ TOP = "tb"
 # -----------------------------------------------------------------------------
 # Test list
 # -----------------------------------------------------------------------------
-class Test:
-    def __init__(self, name, min_records, plusargs):
-        self.name = name
-        self.min_records = min_records
-        self.plusargs = plusargs
-
-    @property
-    def seed(self):
-        for arg in self.plusargs:
-            if arg.startswith("+seed="):
-                return int(arg.split("=", 1)[1])
-        return 1
+@dataclasses.dataclass(eq=False)
+class Test(runner.Test):
+    min_records: int
 
 
 def read_list(path):
@@ -59,7 +46,7 @@ def read_list(path):
                 continue
             if len(words) < 3 or not words[1].isdigit() or not all(w.startswith("+") for w in words[2:]):
                 sys.exit(f"{path}:{number}: expected 'name min_records +plusarg..'")
-            tests.append(Test(words[0], int(words[1]), words[2:]))
+            tests.append(Test(words[0], words[2:], int(words[1])))
     if not tests:
         sys.exit(f"{path}: no tests")
     return tests
@@ -79,27 +66,6 @@ def poppy_command(test, args, status_path):
     return command + test.plusargs
 
 
-def run(command, log_path, timeout):
-    start = time.monotonic()
-    with open(log_path, "w", encoding="utf-8") as log:
-        log.write("$ " + shlex.join(command) + "\n")
-        log.flush()
-        try:
-            # A group of its own, so that a time-out also ends its children.
-            process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
-                                       start_new_session=True)
-            try:
-                status = process.wait(timeout=timeout)
-            except subprocess.TimeoutExpired:
-                os.killpg(process.pid, signal.SIGKILL)
-                process.wait()
-                status = None
-        except OSError as error:
-            log.write(f"cannot start: {error}\n")
-            status = -1
-    return status, time.monotonic() - start
-
-
 # -----------------------------------------------------------------------------
 # Judging
 # -----------------------------------------------------------------------------
@@ -107,19 +73,16 @@ def run(command, log_path, timeout):
 def judge(test, status, text, timeout):
     facts = {"records": "-", "headers": "-", "sectors": "-", "in": "-", "after": "-"}
     problems = []
-    if status is None:
-        return facts, [f"time-out after {timeout} s"]
-    if status == -1:
-        return facts, ["could not start"]
-    if status < 0:
-        return facts, [f"crash (signal {-status})"]
+    early = runner.ended_early(status, timeout)
+    if early:
+        return facts, [early[0]]
 
     error = ERROR_LINE.search(text)
     if error:
         problems.append("error line: " + text[error.start():].splitlines()[0][:70])
     if status != 0:
         problems.append(f"exit status {status}")
-    if not PASS_LINE.search(text):
+    if not runner.PASS_LINE.search(text):
         problems.append("no TEST PASSED line")
 
     compared = COMPARED.search(text)
@@ -165,10 +128,8 @@ def judge(test, status, text, timeout):
 def run_one(test, args):
     log_path = os.path.join(args.out, "logs", f"{test.name}.log")
     status_path = os.path.join(args.out, "logs", f"{test.name}.status")
-    status, seconds = run(poppy_command(test, args, status_path), log_path, args.timeout)
-    with open(log_path, encoding="utf-8", errors="replace") as log:
-        text = log.read()
-    facts, problems = judge(test, status, text, args.timeout)
+    status, seconds = runner.run(poppy_command(test, args, status_path), log_path, args.timeout)
+    facts, problems = judge(test, status, runner.read_log(log_path), args.timeout)
     return test, seconds, facts, problems, log_path
 
 
@@ -176,15 +137,10 @@ def run_one(test, args):
 # Main
 # -----------------------------------------------------------------------------
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("test_list")
+    parser = runner.arguments(__doc__, 2, 1200, "seconds per run")
     parser.add_argument("--files", required=True, help="file list of the testbench")
     parser.add_argument("--netlist", required=True)
     parser.add_argument("--library", action="append", default=[], help="cell model file")
-    parser.add_argument("--out", required=True, help="build folder")
-    parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--timeout", type=int, default=1200, help="seconds per run")
-    parser.add_argument("--only", default="", help="regular expression on test names")
     args = parser.parse_args()
 
     for path in [args.files, args.netlist] + args.library:
@@ -192,21 +148,12 @@ def main():
             sys.exit(f"missing input {path}")
     if not args.library:
         sys.exit("no cell model files")
-    tests = read_list(args.test_list)
-    if args.only:
-        tests = [test for test in tests if re.search(args.only, test.name)]
-        if not tests:
-            sys.exit(f"no test matches {args.only}")
+    tests = runner.select(read_list(args.test_list), args.only)
     os.makedirs(os.path.join(args.out, "logs"), exist_ok=True)
 
-    results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_one, test, args) for test in tests]
-        for future in concurrent.futures.as_completed(futures):
-            result = future.result()
-            results.append(result)
-            test, seconds, _, problems, _ = result
-            print(f"{'FAIL' if problems else 'PASS':<6} {test.name} ({seconds:.0f} s)", flush=True)
+    results = runner.run_all(
+        max(1, args.jobs), [(run_one, test, args) for test in tests],
+        lambda result: f"{'FAIL' if result[3] else 'PASS':<6} {result[0].name} ({result[1]:.0f} s)")
 
     # -------------------------------------------------------------------------
     # Summary

@@ -5,22 +5,20 @@
 """Runs every test of a test list in Poppy and in Verilator, or in the simulators
 named, in parallel."""
 
-import argparse
-import concurrent.futures
+import dataclasses
 import os
 import re
 import shlex
-import signal
-import subprocess
 import sys
 import threading
 import time
+
+import runner
 
 BUILDS = ("large", "small", "none")
 SIMULATORS = ("poppy", "verilator")
 # xfail: known to fail; record: run in the simulator of record only
 MARKERS = ("xfail", "record")
-PASS_LINE = re.compile(r"^\s*TEST PASSED\s*$", re.MULTILINE)
 ERROR_LINE = re.compile(r"^(%Error|%Fatal|ERROR:|FATAL:|TEST FAILED)", re.MULTILINE)
 POPPY_REFUSED = "refused"
 SMALL_DEFINE = "DMP_SMALL_BUILD"
@@ -30,21 +28,13 @@ TOP_DUT = "dmp_eoc"
 # -----------------------------------------------------------------------------
 # Test list
 # -----------------------------------------------------------------------------
-class Test:
-    def __init__(self, name, top, build, files, plusargs, xfail):
-        self.name = name
-        self.top = top
-        self.build = build
-        self.files = files
-        self.plusargs = plusargs
-        self.xfail = xfail
-
-    @property
-    def seed(self):
-        for arg in self.plusargs:
-            if arg.startswith("+seed="):
-                return int(arg.split("=", 1)[1])
-        return 1
+@dataclasses.dataclass(eq=False)
+class Test(runner.Test):
+    top: str
+    build: str
+    files: str
+    xfail: bool
+    record_only: bool
 
     @property
     def dut(self):
@@ -70,7 +60,6 @@ def read_list(path):
             markers = set()
             while words and words[-1] in MARKERS:
                 markers.add(words.pop())
-            xfail = "xfail" in markers
             if len(words) < 4:
                 sys.exit(f"{where}: expected name, top, build, file list and plusargs")
             name, top, build, files = words[:4]
@@ -85,9 +74,8 @@ def read_list(path):
             if name in names:
                 sys.exit(f"{where}: test {name} is listed twice")
             names.add(name)
-            test = Test(name, top, build, files, plusargs, xfail)
-            test.record_only = "record" in markers
-            tests.append(test)
+            tests.append(Test(name, plusargs, top, build, files, "xfail" in markers,
+                              "record" in markers))
     if not tests:
         sys.exit(f"{path}: no tests")
     return tests
@@ -129,44 +117,19 @@ def verilator_run_command(test, folder, coverage_dir=None):
 # -----------------------------------------------------------------------------
 # Running
 # -----------------------------------------------------------------------------
-def run(command, log_path, timeout):
-    start = time.monotonic()
-    with open(log_path, "w", encoding="utf-8") as log:
-        log.write("$ " + shlex.join(command) + "\n")
-        log.flush()
-        try:
-            # A group of its own, so that a time-out also ends its children.
-            process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
-                                       start_new_session=True)
-            try:
-                status = process.wait(timeout=timeout)
-            except subprocess.TimeoutExpired:
-                os.killpg(process.pid, signal.SIGKILL)
-                process.wait()
-                status = None
-        except OSError as error:
-            log.write(f"cannot start: {error}\n")
-            status = -1
-    return status, time.monotonic() - start
-
-
 # Causes: pass, fail (the test or an assertion failed), build, timeout, crash
 # and nopass (ended without a verdict).
 def judge(status, log_path, timeout):
-    with open(log_path, encoding="utf-8", errors="replace") as log:
-        text = log.read()
-    if status is None:
-        return False, f"time-out after {timeout} s", "timeout"
-    if status < 0:
-        if status == -1:
-            return False, "could not start", "crash"
-        return False, f"crash (signal {-status})", "crash"
+    text = runner.read_log(log_path)
+    early = runner.ended_early(status, timeout)
+    if early:
+        return (False,) + early
     error = ERROR_LINE.search(text)
     if error:
         return False, "error line: " + text[error.start():].splitlines()[0][:60], "fail"
     if status != 0:
         return False, f"exit status {status}", "nopass"
-    if not PASS_LINE.search(text):
+    if not runner.PASS_LINE.search(text):
         return False, "no TEST PASSED line", "nopass"
     return True, "", "pass"
 
@@ -203,7 +166,7 @@ class Builds:
             os.makedirs(folder, exist_ok=True)
             log_path = os.path.join(folder, "build.log")
             command = verilator_build_command(test, folder, self.jobs, self.options)
-            status, _ = run(command, log_path, self.timeout)
+            status, _ = runner.run(command, log_path, self.timeout)
             ok = status == 0 and os.path.isfile(os.path.join(folder, "sim"))
             reason = "" if ok else f"build failed, see {log_path}"
             self.results[key] = (ok, reason)
@@ -219,7 +182,7 @@ def run_one(test, simulator, args, builds):
         status_path = log_path[:-len(".log")] + ".status"
         if os.path.exists(status_path):
             os.remove(status_path)
-        status, seconds = run(poppy_command(test, status_path), log_path, args.timeout)
+        status, seconds = runner.run(poppy_command(test, status_path), log_path, args.timeout)
         passed, reason, cause = judge(status, log_path, args.timeout)
         if status is not None and poppy_refused(status_path):
             passed, reason, cause = False, "sources refused", "build"
@@ -227,8 +190,8 @@ def run_one(test, simulator, args, builds):
         start = time.monotonic()
         folder, (built, reason) = builds.get(test)
         if built:
-            status, _ = run(verilator_run_command(test, folder, args.coverage), log_path,
-                            args.timeout)
+            status, _ = runner.run(verilator_run_command(test, folder, args.coverage), log_path,
+                                   args.timeout)
             passed, reason, cause = judge(status, log_path, args.timeout)
         else:
             passed, cause = False, "build"
@@ -243,12 +206,7 @@ def run_one(test, simulator, args, builds):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("test_list")
-    parser.add_argument("--out", required=True, help="build folder")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
-    parser.add_argument("--timeout", type=int, default=600, help="seconds per build or run")
-    parser.add_argument("--only", default="", help="regular expression on test names")
+    parser = runner.arguments(__doc__, os.cpu_count() or 1, 600, "seconds per build or run")
     parser.add_argument("--simulators", default=" ".join(SIMULATORS),
                         help="simulators to run, separated by blanks or commas")
     parser.add_argument("--results", help="also write one tab-separated line per run here")
@@ -264,11 +222,7 @@ def main():
     if args.coverage and simulators != ["verilator"]:
         sys.exit("coverage is counted in Verilator only: run with --simulators verilator")
 
-    tests = read_list(args.test_list)
-    if args.only:
-        tests = [test for test in tests if re.search(args.only, test.name)]
-        if not tests:
-            sys.exit(f"no test matches {args.only}")
+    tests = runner.select(read_list(args.test_list), args.only)
     os.makedirs(os.path.join(args.out, "logs"), exist_ok=True)
     if args.coverage:
         os.makedirs(args.coverage, exist_ok=True)
@@ -278,25 +232,18 @@ def main():
     pairs = [(test, simulator) for test in tests for simulator in simulators]
 
     # Verilator builds go first, so that no worker waits on one while others idle.
-    leading = []
-    both = [test for test in tests if not test.record_only]
-    if "verilator" in simulators:
-        first_of_build = {}
-        for test in both:
-            first_of_build.setdefault(verilator_key(test), test)
-        leading = [(test, "verilator") for test in first_of_build.values()]
-    queue = leading + [(test, "poppy") for test in tests if "poppy" in simulators]
-    if "verilator" in simulators:
-        queue += [(test, "verilator") for test in both if (test, "verilator") not in leading]
+    both = [test for test in tests if not test.record_only and "verilator" in simulators]
+    first_of_build = {}
+    for test in both:
+        first_of_build.setdefault(verilator_key(test), test)
+    leading = list(first_of_build.values())
+    queue = ([(test, "verilator") for test in leading]
+             + [(test, "poppy") for test in tests if "poppy" in simulators]
+             + [(test, "verilator") for test in both if test not in leading])
 
-    results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, test, simulator, args, builds) for test, simulator in queue]
-        for future in concurrent.futures.as_completed(futures):
-            result = future.result()
-            results.append(result)
-            test, simulator, verdict, seconds = result[:4]
-            print(f"{verdict:<6} {test.name} ({simulator}, {seconds:.0f} s)", flush=True)
+    results = runner.run_all(
+        args.jobs, [(run_one, test, simulator, args, builds) for test, simulator in queue],
+        lambda result: f"{result[2]:<6} {result[0].name} ({result[1]}, {result[3]:.0f} s)")
 
     # -------------------------------------------------------------------------
     # Summary
