@@ -12,6 +12,7 @@ import shutil
 import subprocess
 import sys
 import time
+from pathlib import Path
 
 # Findings of the reference that leave values of the RTL open
 X_FINDINGS = {"x", "undriven", "full_case", "parallel_case"}
@@ -26,12 +27,8 @@ SUPPLY_PORTS = {"VDD", "VSS", "VPWR", "VGND"}
 def parse_args():
     parser = argparse.ArgumentParser(description="Prove netlists equal to their RTL.")
     parser.add_argument("--out", required=True, help="work folder of all runs")
-    parser.add_argument(
-        "--run",
-        action="append",
-        default=[],
-        help="name:top:build_enum:file_list:netlist:stages (build_enum - for defaults)",
-    )
+    parser.add_argument("--run", action="append", default=[],
+                        help="name:top:build_enum:file_list:netlist:stages (build_enum - for defaults)")
     parser.add_argument("--lib", action="append", default=[], help="Liberty file")
     parser.add_argument("--clock", default="i_clk")
     parser.add_argument("--golden-x", choices=("free", "dont_care"), default="free",
@@ -42,7 +39,7 @@ def parse_args():
     parser.add_argument("--eqcheck", default="eqcheck")
     parser.add_argument("--summary", help="table of results")
     parser.add_argument("--fault", action="store_true",
-                        help="also check a copy with one output inverted, which must differ")
+                        help="also check a copy with every output driver complemented, which must differ")
     return parser.parse_args()
 
 
@@ -55,19 +52,11 @@ def write_reference(args, run, in_dir, log):
         command += ["--lib", library]
     if run["build"] != "-":
         command += ["-G", "BUILD=dmp_pkg::" + run["build"]]
-    command += [
-        "-o",
-        os.path.join(in_dir, "ref.v"),
-        "--findings",
-        os.path.join(in_dir, "findings.txt"),
-        "-f",
-        run["list"],
-    ]
-    log.write("$ " + " ".join(command) + "\n")
-    log.flush()
-    result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, env=tool_env())
-    if result.returncode != 0:
-        raise RunError(f"reference not written (exit {result.returncode})")
+    command += ["-o", os.path.join(in_dir, "ref.v"),
+                "--findings", os.path.join(in_dir, "findings.txt"), "-f", run["list"]]
+    status = logged_run(command, log)
+    if status != 0:
+        raise RunError(f"reference not written (exit {status})")
 
     kinds = set()
     with open(os.path.join(in_dir, "findings.txt")) as findings:
@@ -80,10 +69,11 @@ def write_reference(args, run, in_dir, log):
     return sorted(kinds & X_FINDINGS)
 
 
-def tool_env():
-    env = dict(os.environ)
-    env["TMPDIR"] = "/tmp"
-    return env
+def logged_run(command, log, **options):
+    log.write("$ " + " ".join(command) + "\n")
+    log.flush()
+    return subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
+                          env=dict(os.environ, TMPDIR="/tmp"), **options).returncode
 
 
 # -----------------------------------------------------------------------------
@@ -94,8 +84,7 @@ def tool_env():
 # connected stops the run. Tap and fill cells stay, and the checker drops and
 # counts those without pins.
 def copy_netlist(source, target, top):
-    with open(source) as netlist:
-        text = netlist.read()
+    text = Path(source).read_text()
 
     header = re.search(r"\bmodule\s+" + re.escape(top) + r"\s*\((.*?)\);", text, re.S)
     if not header:
@@ -110,9 +99,7 @@ def copy_netlist(source, target, top):
                           + r"\s*;\s*\n", "", text, flags=re.M)
             if re.search(r"\b" + port + r"\b", text):
                 raise RunError(f"supply port {port} is connected in the netlist")
-
-    with open(target, "w") as netlist:
-        netlist.write(text)
+    Path(target).write_text(text)
     return supply
 
 
@@ -127,8 +114,7 @@ COMPLEMENT = {"BUF": "INVx2", "INV": "BUFx2"}
 
 
 def plant_fault(source, target):
-    with open(source) as netlist:
-        text = netlist.read()
+    text = Path(source).read_text()
     outputs = set()
     for declaration in re.finditer(r"^\s*output\s+(?:\[[^]]*\]\s*)?(\w+)\s*;", text, re.M):
         outputs.add(declaration.group(1))
@@ -145,8 +131,7 @@ def plant_fault(source, target):
     text = DRIVER.sub(complement, text)
     if not planted:
         raise RunError("no buffer or inverter drives an output port")
-    with open(target, "w") as netlist:
-        netlist.write(text)
+    Path(target).write_text(text)
     return f"{planted} output drivers complemented"
 
 
@@ -176,8 +161,7 @@ def write_job(args, run, work_dir, name="job", netlist="in/net.v"):
     ]
     if run["stages"]:
         lines.append("hints: ['in/stages']")
-    with open(os.path.join(work_dir, name + ".yaml"), "w") as job:
-        job.write("\n".join(lines) + "\n")
+    Path(work_dir, name + ".yaml").write_text("\n".join(lines) + "\n")
 
 
 class RunError(Exception):
@@ -261,12 +245,9 @@ def newer_sources(file_list, since):
 
 
 def check(args, work_dir, name, log):
-    command = [args.eqcheck, "--config", name + ".yaml"]
-    log.write("$ " + " ".join(command) + "\n")
-    log.flush()
     try:
-        status = subprocess.run(command, cwd=work_dir, stdout=log, stderr=subprocess.STDOUT,
-                                env=tool_env(), timeout=args.budget + 300).returncode
+        status = logged_run([args.eqcheck, "--config", name + ".yaml"], log, cwd=work_dir,
+                            timeout=args.budget + 300)
     except subprocess.TimeoutExpired:
         raise RunError(f"{name}: killed past the budget")
     return status, verdict(work_dir, name, status)
