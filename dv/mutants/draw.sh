@@ -34,19 +34,19 @@ while getopts "s:o:a:" option; do
   esac
 done
 
-if ((append == 0)) && [[ -e $table ]]; then
-  echo "error: $table exists, later draws only add rows to it (-a)" >&2
+fail() {
+  echo "error: $*" >&2
   exit 1
+}
+
+if ((append == 0)) && [[ -e $table ]]; then
+  fail "$table exists, later draws only add rows to it (-a)"
 fi
 if ((append > 0)); then
-  if [[ ! -f $table ]]; then
-    echo "error: no table $table to add rows to" >&2
-    exit 1
-  fi
+  [[ -f $table ]] || fail "no table $table to add rows to"
   # a repeated seed would draw the same lines again
   if ((!seed_given)) || grep -qF "seed $seed:" "$table"; then
-    echo "error: a later draw needs a seed that no earlier draw of $table used" >&2
-    exit 1
+    fail "a later draw needs a seed that no earlier draw of $table used"
   fi
 fi
 
@@ -194,6 +194,13 @@ def list_candidates():
             print("\t".join([unit, path, number, classify(code, case_item == "1"),
                              ",".join(ops), text]))
 
+def balance(count, total, ideal, low, high):
+    """Steps the counts furthest from their ideal, within low and high, to the total."""
+    while sum(count.values()) < total:
+        count[max((u for u in count if count[u] < high[u]), key=lambda u: ideal[u] - count[u])] += 1
+    while sum(count.values()) > total:
+        count[min((u for u in count if count[u] > low[u]), key=lambda u: ideal[u] - count[u])] -= 1
+
 def quota(total, per_class):
     rows = [line.split() for line in sys.stdin]
     units = [r[0] for r in rows]
@@ -205,22 +212,14 @@ def quota(total, per_class):
     # share of the total per unit, at least one each
     ideal = {u: total * size[u] / whole for u in units}
     share = {u: max(1, int(ideal[u])) for u in units}
-    while sum(share.values()) < total:
-        share[max(units, key=lambda u: ideal[u] - share[u])] += 1
-    while sum(share.values()) > total:
-        share[min((u for u in units if share[u] > 1), key=lambda u: ideal[u] - share[u])] -= 1
+    balance(share, total, ideal, {u: 1 for u in units}, {u: total for u in units})
 
     # control part of each share, per_class in all
     ideal_control = {u: share[u] * control[u] / size[u] for u in units}
     low = {u: max(0, share[u] - datapath[u]) for u in units}
     high = {u: min(share[u], control[u]) for u in units}
     part = {u: min(high[u], max(low[u], int(ideal_control[u]))) for u in units}
-    while sum(part.values()) < per_class:
-        part[max((u for u in units if part[u] < high[u]),
-                 key=lambda u: ideal_control[u] - part[u])] += 1
-    while sum(part.values()) > per_class:
-        part[min((u for u in units if part[u] > low[u]),
-                 key=lambda u: ideal_control[u] - part[u])] -= 1
+    balance(part, per_class, ideal_control, low, high)
     for u in units:
         print(u, "control", part[u])
         print(u, "datapath", share[u] - part[u])
@@ -313,9 +312,8 @@ done | operators list > "$work/candidates.tsv"
 # Shares per unit and class
 # -----------------------------------------------------------------------------
 for unit in "${units[@]}"; do
-  printf '%s %d %d\n' "$unit" \
-    "$(awk -F'\t' -v u="$unit" '$1 == u && $4 == "control"' "$work/candidates.tsv" | wc -l)" \
-    "$(awk -F'\t' -v u="$unit" '$1 == u && $4 == "datapath"' "$work/candidates.tsv" | wc -l)"
+  awk -F'\t' -v u="$unit" '$1 == u { n[$4]++ }
+    END { printf "%s %d %d\n", u, n["control"], n["datapath"] }' "$work/candidates.tsv"
 done > "$work/counts"
 if ((append > 0)); then
   live=$(grep -cE '^M[0-9]+'$'\t' "$table" || true)
@@ -390,6 +388,11 @@ else
   first_id=1
 fi
 redraws=0
+redraw() {
+  echo "redraw: $*"
+  redraws=$((redraws + 1))
+}
+
 while read -r unit class count; do
   [[ $count -gt 0 ]] || continue
   awk -F'\t' -v u="$unit" -v c="$class" '$1 == u && $4 == c' "$work/candidates.tsv" \
@@ -398,21 +401,18 @@ while read -r unit class count; do
   while IFS=$'\t' read -r _ file number _ ops old; do
     [[ $taken -lt $count ]] || break
     if grep -qxF -- "$file"$'\t'"$old" "$work/used"; then
-      echo "redraw: $file:$number is held by a row"
-      redraws=$((redraws + 1))
+      redraw "$file:$number is held by a row"
       continue
     fi
     occurrences=$(grep -oF -- "$old" "$file" | wc -l)
     if [[ $occurrences -ne 1 ]]; then
-      echo "redraw: $file:$number occurs $occurrences times in its file"
-      redraws=$((redraws + 1))
+      redraw "$file:$number occurs $occurrences times in its file"
       continue
     fi
     op=$(tr ',' '\n' <<< "$ops" | shuf -n 1 --random-source=<(random_source "operator:$file:$number"))
     new=$(operators apply "$op" <<< "$old")
     if [[ $new == "$old" ]]; then
-      echo "redraw: $file:$number is unchanged by $op"
-      redraws=$((redraws + 1))
+      redraw "$file:$number is unchanged by $op"
       continue
     fi
     id=$((id + 1))
@@ -420,10 +420,7 @@ while read -r unit class count; do
     printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$number" "$unit" "$class" \
       "$op" "$old" "$new" "$(catching_test "$unit" "$old")" >> "$work/table"
   done < "$work/pool"
-  if [[ $taken -lt $count ]]; then
-    echo "error: $unit has too few $class lines" >&2
-    exit 1
-  fi
+  [[ $taken -ge $count ]] || fail "$unit has too few $class lines"
 done < "$work/quota"
 
 # A later draw goes after the live rows and ahead of the rows that left.

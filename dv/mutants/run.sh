@@ -56,9 +56,14 @@ list_words() {
   sed -e 's/#.*//' -e '/^[[:space:]]*$/d' "$1"
 }
 
-# column of a row: row_field ID COLUMN
+# column of a row, 0 for the whole line: row_field ID COLUMN [FILE]
 row_field() {
-  awk -F'\t' -v id="$1" -v column="$2" '$1 == id { print $column; exit }' "$table"
+  awk -F'\t' -v id="$1" -v column="$2" '$1 == id { print $column; exit }' "${3:-$table}"
+}
+
+# second column of every line of a list for an id: listed LIST ID
+listed() {
+  list_words "$1" | awk -F'\t' -v id="$2" '$1 == id { print $2 }'
 }
 
 mapfile -t table_ids < <(awk -F'\t' '!/^#/ && $1 != "id" && NF { print $1 }' "$table")
@@ -110,7 +115,7 @@ list_name() {
 row_tests() {
   list_name "$(row_field "$1" 9)"
   if [[ -f $extra_tests ]]; then
-    list_words "$extra_tests" | awk -F'\t' -v id="$1" '$1 == id { print $2 }'
+    listed "$extra_tests" "$1"
   fi
 }
 
@@ -196,7 +201,7 @@ EOF
   done
 
   # a survivor with a proof is checked formally against the design
-  proof=$(list_words "$equivalents" | awk -F'\t' -v id="$id" '$1 == id { print $2 }')
+  proof=$(listed "$equivalents" "$id")
   if ((${#killed[@]} == 0 && ${#other[@]} == 0)) && [[ -n $proof ]]; then
     cp -a "$pristine/." "$folder/gold"
     cp "$root/dv/mutants/$proof" "$folder/proof.ys"
@@ -262,10 +267,6 @@ base_cause() {
   cat "$out/baseline/$1.cause" 2> /dev/null || echo error
 }
 
-waived() {
-  list_words "$waivers" | awk -F'\t' -v id="$1" '$1 == id { found = 1 } END { exit !found }'
-}
-
 declare -A totals=()
 failures=0
 lines=()
@@ -284,7 +285,7 @@ for id in "${ids[@]}"; do
       fi
     done
   fi
-  if [[ $result == SURVIVED ]] && waived "$id"; then
+  if [[ $result == SURVIVED && -n $(listed "$waivers" "$id") ]]; then
     result=WAIVED
   fi
 
@@ -316,7 +317,7 @@ done
       [[ ${entry%%$'\t'*} == "$id" ]] && line=$entry
     done
     if [[ -z $line && -f $results ]]; then
-      line=$(awk -F'\t' -v id="$id" '$1 == id { print; exit }' "$results")
+      line=$(row_field "$id" 0 "$results")
     fi
     [[ -n $line ]] && printf '%s\n' "$line"
   done
@@ -334,7 +335,7 @@ for result in KILLED EQUIVALENT SURVIVED WAIVED NOBUILD GONE TIMEOUT ERROR; do
 done
 echo "${summary%  }"
 for id in "${ids[@]}"; do
-  case $(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$results") in
+  case $(row_field "$id" 2 "$results") in
     NOBUILD | GONE) echo "$id leaves the table: its mutant does not build or its line is gone" ;;
   esac
 done
