@@ -87,17 +87,12 @@ def summarize(pnr_dir, run):
         if row["synth"] >= CELL_LIMIT:
             problems.append(f"{row['synth']} cells, limit {CELL_LIMIT}")
 
+    signoff = reports / "6_signoff.rpt"
     for needed in (results / "6_final.v", results / "6_final.odb", results / "6_final.gds",
-                   reports / "6_finish.rpt"):
+                   reports / "6_finish.rpt", signoff):
         if not needed.is_file():
             problems.append(f"missing {needed.name}")
-
-    signoff = reports / "6_signoff.rpt"
-    values = {}
-    if signoff.is_file():
-        values = read_signoff(signoff, problems)
-    else:
-        problems.append("missing 6_signoff.rpt")
+    values = read_signoff(signoff, problems) if signoff.is_file() else {}
 
     drc = reports / "5_route_drc.rpt"
     if drc.is_file():
