@@ -23,6 +23,10 @@ equiv_run = python3 tools/eqcheck_run.py --out $(1) --summary $(1)/summary.txt \
 	$(if $(EQ_FAULT),--fault) \
 	$(addprefix --lib ,$(SYNTH_LIBS) $(SYNTH_MACROS)) $(foreach spec,$(2),--run '$(spec)')
 
+# A layout run, with the staged netlists of its synthesis as hints.
+# $(call eq_spec,run)
+eq_spec = $(1):$(call pnr_top,$(1)):$(call pnr_enum,$(1)):$(call pnr_list,$(1)):$(call eq_routed,$(1)):$(PNR_DIR)/$(1)/synth/stages
+
 # -----------------------------------------------------------------------------
 # Synthesized units
 # -----------------------------------------------------------------------------
