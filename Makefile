@@ -218,7 +218,6 @@ $(addprefix pnr-,$(PNR_RUNS)): pnr-%:
 EQ_DIR      := $(BUILD_DIR)/equiv
 EQ_RUNS     := $(if $(filter command line environment,$(origin PNR_RUNS)),$(PNR_RUNS),$(notdir $(patsubst %/synth,%,$(wildcard $(PNR_DIR)/*/synth))))
 eq_routed    = $(PNR_DIR)/$(1)/flow/results/asap7/*/*/6_final.v
-eq_spec      = $(1):$(call pnr_top,$(1)):$(call pnr_enum,$(1)):$(call pnr_list,$(1)):$(call eq_routed,$(1)):$(PNR_DIR)/$(1)/synth/stages
 
 include tools/equiv.mk
 
