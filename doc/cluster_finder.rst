@@ -318,9 +318,9 @@ has opened.
 
 Nine 32-bit counters count the events below. They saturate at 0xFFFFFFFF,
 and any write clears one. Output counts step when the word transfers at the
-output port. A read of a counter or of STATUS returns the value sampled in
-the second cycle of its access phase, so events of the last two cycles of the
-access are not in it.
+output port. A read of a counter or of STATUS returns the value held in the
+second cycle of its access phase. It counts the events up to and including
+the first cycle of the access phase, and none of the three cycles after.
 
 .. table:: Counters
 
