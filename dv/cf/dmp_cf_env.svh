@@ -206,10 +206,10 @@ class dmp_cf_env;
         if (field == CNT_PIECES || field == CNT_LOADS_CUT) begin
         end else if (strict_counter_reads || count_first[field] == count_second[field]) begin
           counter_reads_checked++;
-          if (longint'(request.rdata) != count_second[field])
-            fail($sformatf("COUNT[%0d] %s set up in cycle %0d reads %0d, %0d with the events of access cycles 1 and 2 (%0d with cycle 1 only)",
-                           field, counter_name(field), request.setup_cycle, request.rdata, count_second[field],
-                           count_first[field]));
+          if (longint'(request.rdata) != count_first[field])
+            fail($sformatf("COUNT[%0d] %s set up in cycle %0d reads %0d, %0d with the events up to access cycle 1 (%0d with cycle 2)",
+                           field, counter_name(field), request.setup_cycle, request.rdata, count_first[field],
+                           count_second[field]));
         end else begin
           counter_reads_unchecked++;
         end

@@ -849,7 +849,7 @@ class dmp_cf_tests;
   // ---------------------------------------------------------------------------
   // Counter reads under traffic
   // ---------------------------------------------------------------------------
-  // Every read is checked against the count after its second access cycle.
+  // Every read is checked against the count after its first access cycle.
   task counter_reads_test();
     dmp_cf_stream stream;
     int           fields[6] = '{CNT_RECORDS, CNT_HEADERS, CNT_CLUSTERS, CNT_RAW_ERROR, CNT_RAW_FALLBACK, CNT_STALLS};
