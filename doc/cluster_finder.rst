@@ -342,8 +342,8 @@ the first cycle of the access phase, and none of the three cycles after.
 8. Register Map
 ===============
 
-Registers are 32 bits wide at byte addresses. Unlisted addresses answer with
-``o_pslverr``.
+Registers are 32 bits wide at byte addresses. Unlisted addresses, and
+addresses that are not a multiple of 4, answer with ``o_pslverr``.
 
 .. table:: Register map
 

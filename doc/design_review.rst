@@ -233,3 +233,8 @@ their covering tests are listed below.
      - A CTRL write setting ENABLE to 0 in mid-load: one rule made the later records raw and another kept the load's value, and the load a write reached depended on stall timing, so the output was not a function of the input words.
      - A load uses the CTRL value in force in the cycle its first record transfers, a write is in force from the cycle after its answer, and the model follows the transfer cycles and CTRL changes it observes.
      - cf_ctrl (writes answered in the cycle of a load's first record and in mid-load, under backpressure)
+   * - CV1
+     - low
+     - A counter read under traffic, set up in cycle 67 and answered in cycle 71, returned 21 where the datasheet's wording (sampled in the second access cycle) gave 22: the record of the second access cycle was not in the value.
+     - The design holds the value of the second access cycle, which counts the events up to the first. The datasheet now states that cycle, and the testbench checks every read under traffic against it.
+     - cf_counter_reads
