@@ -320,9 +320,10 @@ class dmp_cf_env;
     $display("env: loads %0d, fallbacks %0d, repeated entries %0d, split clusters %0d, longest piece %0d",
              model.loads, model.pieces_fallen_back, model.repeated_entries, model.split_clusters,
              model.longest_piece);
-    $display("cover: loads opened in the answer cycle of a CTRL write %0d, in the cycle after %0d, writes inside a load %0d",
+    // cover lines are name and count pairs, as the coverage summary reads them
+    $display("cover: cf_open_at_ctrl_answer %0d cf_open_after_ctrl_answer %0d cf_ctrl_write_in_load %0d",
              opened_at_answer, opened_after_answer, writes_in_load);
-    $display("cover: counter reads checked %0d, left unchecked for a step in access cycle 2 %0d, clears with a step in their cycle %0d",
+    $display("cover: cf_counter_reads_checked %0d cf_counter_reads_unchecked %0d cf_clear_with_step %0d",
              counter_reads_checked, counter_reads_unchecked, clears_with_step);
     $display("env: spans checked %0d, dropped by reset %0d, resets %0d, CTRL writes %0d, APB reads %0d writes %0d refused %0d",
              sb.spans_checked, sb.spans_dropped, resets, ctrl_writes, apb.reads, apb.writes, apb.refused);

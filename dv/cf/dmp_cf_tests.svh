@@ -839,7 +839,7 @@ class dmp_cf_tests;
       env.drain();
       env.check_registers();
     end
-    $display("cover: input words taken in the first cycle after reset %0d, accesses set up in reset %0d, writes across reset %0d, resets with a full header queue %0d",
+    $display("cover: cf_word_first_cycle_after_reset %0d cf_access_set_up_in_reset %0d cf_write_across_reset %0d cf_reset_header_queue_full %0d",
              first_cycle_transfers, reads_in_reset, writes_across_reset, full_queue_resets);
     if (full_queue_resets == 0) env.fail("no reset came with a full header queue");
     if (first_cycle_transfers == 0) env.fail("no input word was taken in the first cycle after a reset");
