@@ -107,9 +107,11 @@ test: filelists
 # summary fails under COVER_GOAL percent of RTL lines or branches, or on a
 # cover point of the test plan that no run hits. Failed tests fail it too. The
 # target tests only measure figures and are left out to keep the run short.
+# So is the chained test of the EOC and the cluster finder, whose build with
+# coverage takes over ten minutes; both blocks are covered by their own tests.
 COVER_DIR     := $(BUILD_DIR)/coverage
 COVER_GOAL    ?= 90
-COVER_ONLY    ?= ^(?!.*target)
+COVER_ONLY    ?= ^(?!.*(target|chain))
 COVER_OPTIONS := --coverage-line --coverage-user dv/coverage/coverage.vlt
 
 coverage: filelists
