@@ -557,3 +557,130 @@ without reset failed the unknown-value checks in every cycle in and after
 reset.
 
 The small build and timed (SDF) simulation are not run at gate level.
+
+7. Cluster Finder
+=================
+
+7.1 Testbench
+-------------
+
+The cluster finder's top-level testbench (``tb_cluster_finder`` in
+``dv/cf``) instantiates ``dmp_cluster_finder`` alone. Like the EOC's, it is
+written in plain classes, runs in both simulators, and draws every random
+value from its own generator seeded by ``+seed``. Expected values come from
+its transaction-level reference model, written from the cluster finder
+datasheet. The components are listed below.
+
+.. table:: Cluster finder testbench components
+
+   ================ ============================================================
+   Component        Function
+   ================ ============================================================
+   traffic model    particles at uniform positions with 1 to 4 pixels (25, 35,
+                    20 and 20%) in compact shapes, returned as pixels and as the
+                    groups they touch (``dmp_cf_traffic.svh``)
+   stream source    EOC-format words: crossing, trigger and timeout headers
+                    with DROP, TRIG_LOST and OVERFLOW, idle words inside and
+                    between segments, records of each crossing sector by
+                    sector, particle records serialized at least 5 ns apart
+                    so that some fall into the next crossing, random records,
+                    and records with ERROR or FLAG
+   reference model  predicts every non-idle output word, with its kind, and
+                    every counter, from the input words as they transfer and
+                    the CTRL value in force in each transfer cycle
+   scoreboard       compares every output word exactly, and checks the
+                    lossless rule on its own between headers: the hit pixels
+                    out equal those in, raw records leave unchanged, and
+                    headers leave in input order
+   sink             random backpressure and stalls, ``o_data`` and ``o_kind``
+                    held while not ready, ``o_valid`` from the second cycle
+                    after reset
+   APB model        reads and writes with an exact setup cycle, so that a CTRL
+                    write can be answered in a chosen cycle
+   ================ ============================================================
+
+Counters are read under traffic and checked against the model's count after
+the first cycle of the access phase. PIECES and LOADS_CUT and the exact
+STATUS are checked when the block is quiet. At the end of every test the
+block is drained, STATUS must read 0, and every counter is compared.
+
+7.2 Tests
+---------
+
+The tests are listed below. Each runs in the simulator of record and in
+Verilator, except the rated target, which runs in the simulator of record
+only.
+
+.. table:: Cluster finder tests
+
+   ===================== ==========================================================
+   Test                  Stimulus
+   ===================== ==========================================================
+   cf_table_s1, _s2      unit test of the table and walk: random loads of 1 to 32
+                         records, dense groups, repeats, raw records, ENABLE 0,
+                         TIME_WIN 0 to 191, all three banks busy, resets in
+                         mid-load, and the handover latency bound
+   cf_encode_s1, _s2     unit test of the encoder: pieces of 1 to 9 records,
+                         frames at every matrix edge, back-to-back single
+                         records with 0x09 and 0x81, one piece a cycle
+   cf_random_s1 to _s3   rated and unpaced streams with every header type, raw
+                         records, output stalls, CTRL writes and counter clears
+   cf_idle_inside        idle words inside segments
+   cf_loads              loads of 31, 32, 33 and 100 records
+   cf_headers            back-to-back headers and bursts against a stalled
+                         output, with the header queue full
+   cf_repeats            repeated groups in one load
+   cf_boundaries         clusters across the sector boundaries (*D* 63 and 64,
+                         127 and 128, 191 and 192) and at every matrix edge
+   cf_long               clusters longer than a frame, cut into pieces
+   cf_fallback           back-to-back single records with 0x09 and 0x81, and
+                         pieces that fall back
+   cf_ctrl               ENABLE and TIME_WIN writes answered in the cycle of a
+                         load's first record, in the cycle before and after, and
+                         in mid-load, under backpressure
+   cf_registers          reset values, refused TIME_WIN, unmapped addresses
+   cf_reset              resets in mid-traffic and with a full header queue, then
+                         an APB access and an input word in the first cycle after
+   cf_counter_reads      counter reads under traffic against their sample cycle
+   cf_target_rated       10^6 records of the traffic model at TIME_WIN 191
+   cf_target_drain       back-to-back crossings of Poisson size (mean 8), one
+                         header each, no idles, output ready low on 10% of cycles
+   cf_chained_short      chained testbench, 20,000 records, 1% with FLAG
+   cf_target_chained     chained testbench, 10^6 records
+   ===================== ==========================================================
+
+7.3 Chained testbench
+---------------------
+
+The chained testbench (``tb_chain`` in ``dv/chain``) connects the EOC large
+build to the cluster finder. It reuses the EOC's matrix, sampler, APB model,
+reference model and scoreboard unchanged, and drives the matrix with the
+traffic model at 80 M records/s per sector. The EOC's sink takes the cluster
+finder's ``o_ready``, and the backpressure of 10% is applied at the cluster
+finder's output. The EOC's own scoreboard checks that it drops nothing. For
+every crossing, the hit pixels leaving the cluster finder must equal those of
+the records the EOC sent, raw records must leave unchanged, and headers must
+leave in the EOC's order. Because the output carries no load boundaries, the
+comparison is made crossing by crossing.
+
+7.4 Targets
+-----------
+
+The target tests print ``TARGET name: figure (limit) MET`` or ``MISSED``, and
+a miss fails the test. The results in the simulator of record, seed 1, are
+listed below.
+
+.. table:: Cluster finder targets
+
+   ============ ======================= ============================================
+   Target       Test                    Result
+   ============ ======================= ============================================
+   Lossless     every test, and         0 errors over 1,000,003 records
+                cf_target_rated
+   Compression  cf_target_rated         0.7803 data words per record (limit 0.85)
+   Drain rate   cf_target_drain         471.0 M words/s, 0.981 words per cycle
+                                        (limit 360 M words/s)
+   Chained      cf_target_chained       1,000,043 records, 0 lost by the EOC,
+                                        0 pixel mismatches, 0.7915 data words per
+                                        record
+   ============ ======================= ============================================
