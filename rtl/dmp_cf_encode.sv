@@ -85,7 +85,7 @@ module dmp_cf_encode
 
   // pattern of one group placed at its slot of the 3 x 3 frame
   function automatic frame_map_t place_pattern(
-    logic [PATTERN_W-1:0] pattern, logic [SLOT_W-1:0] slot_column, logic [SLOT_W-1:0] slot_row);
+      logic [PATTERN_W-1:0] pattern, logic [SLOT_W-1:0] slot_column, logic [SLOT_W-1:0] slot_row);
     frame_map_t map;
     int         column;
     int         row;

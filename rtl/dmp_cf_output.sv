@@ -56,15 +56,15 @@ module dmp_cf_output
     .WIDTH(HDR_ENTRY_W),
     .DEPTH(HDR_DEPTH)
   ) u_hdr_queue (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push (hdr_push),
-    .i_data ({i_hdr_tag, i_hdr}),
-    .o_full (hdr_full),
-    .i_pop  (hdr_pop),
-    .o_data (hdr_head),
-    .o_empty(hdr_empty),
-    .o_count(o_hdr_level)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (hdr_push),
+      .i_data ({i_hdr_tag, i_hdr}),
+      .o_full (hdr_full),
+      .i_pop  (hdr_pop),
+      .o_data (hdr_head),
+      .o_empty(hdr_empty),
+      .o_count(o_hdr_level)
   );
 
   assign hdr_tag  = hdr_head[HDR_ENTRY_W-1-:LOAD_SEQ_W];

@@ -5,33 +5,33 @@
 module dmp_cf_table
   import dmp_cf_pkg::*;
 (
-    input logic i_clk,
-    input logic i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-    // records from the input
-    input  logic    i_rec_valid,
-    output logic    o_rec_ready,
-    input  record_t i_rec,
-    input  cf_cfg_t i_rec_cfg,
-    input  logic    i_rec_last,
-    input  logic    i_close,
+  // records from the input
+  input  logic    i_rec_valid,
+  output logic    o_rec_ready,
+  input  record_t i_rec,
+  input  cf_cfg_t i_rec_cfg,
+  input  logic    i_rec_last,
+  input  logic    i_close,
 
-    // closed banks, oldest first
-    output logic              o_drain_valid,
-    output logic [BANK_W-1:0] o_drain_bank,
-    output logic              o_next_valid,
-    output logic [BANK_W-1:0] o_next_bank,
-    input  logic              i_release,
+  // closed banks, oldest first
+  output logic              o_drain_valid,
+  output logic [BANK_W-1:0] o_drain_bank,
+  output logic              o_next_valid,
+  output logic [BANK_W-1:0] o_next_bank,
+  input  logic              i_release,
 
-    // bank contents
-    output record_t    [NUM_BANKS-1:0][LOAD_MAX-1:0] o_entry,
-    output entry_vec_t [NUM_BANKS-1:0]               o_entry_valid,
-    output entry_vec_t [NUM_BANKS-1:0]               o_entry_raw,
-    output logic       [NUM_BANKS-1:0]               o_disabled,
-    output entry_vec_t [NUM_BANKS-1:0][LOAD_MAX-1:0] o_member,
-    output entry_vec_t [NUM_BANKS-1:0][LOAD_MAX-1:0] o_frame,
+  // bank contents
+  output record_t    [NUM_BANKS-1:0][LOAD_MAX-1:0] o_entry,
+  output entry_vec_t [NUM_BANKS-1:0]               o_entry_valid,
+  output entry_vec_t [NUM_BANKS-1:0]               o_entry_raw,
+  output logic       [NUM_BANKS-1:0]               o_disabled,
+  output entry_vec_t [NUM_BANKS-1:0][LOAD_MAX-1:0] o_member,
+  output entry_vec_t [NUM_BANKS-1:0][LOAD_MAX-1:0] o_frame,
 
-    output logic [BANK_COUNT_W-1:0] o_banks_busy
+  output logic [BANK_COUNT_W-1:0] o_banks_busy
 );
 
   typedef logic [NUM_BANKS-1:0] bank_vec_t;

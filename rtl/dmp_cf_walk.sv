@@ -5,34 +5,34 @@
 module dmp_cf_walk
   import dmp_cf_pkg::*;
 (
-    input logic i_clk,
-    input logic i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-    // closed banks from the table
-    input  logic              i_drain_valid,
-    input  logic [BANK_W-1:0] i_drain_bank,
-    input  logic              i_next_valid,
-    input  logic [BANK_W-1:0] i_next_bank,
-    output logic              o_release,
+  // closed banks from the table
+  input  logic              i_drain_valid,
+  input  logic [BANK_W-1:0] i_drain_bank,
+  input  logic              i_next_valid,
+  input  logic [BANK_W-1:0] i_next_bank,
+  output logic              o_release,
 
-    input record_t    [NUM_BANKS-1:0][LOAD_MAX-1:0] i_entry,
-    input entry_vec_t [NUM_BANKS-1:0]               i_entry_valid,
-    input entry_vec_t [NUM_BANKS-1:0]               i_entry_raw,
-    input logic       [NUM_BANKS-1:0]               i_disabled,
-    input entry_vec_t [NUM_BANKS-1:0][LOAD_MAX-1:0] i_member,
-    input entry_vec_t [NUM_BANKS-1:0][LOAD_MAX-1:0] i_frame,
+  input record_t    [NUM_BANKS-1:0][LOAD_MAX-1:0] i_entry,
+  input entry_vec_t [NUM_BANKS-1:0]               i_entry_valid,
+  input entry_vec_t [NUM_BANKS-1:0]               i_entry_raw,
+  input logic       [NUM_BANKS-1:0]               i_disabled,
+  input entry_vec_t [NUM_BANKS-1:0][LOAD_MAX-1:0] i_member,
+  input entry_vec_t [NUM_BANKS-1:0][LOAD_MAX-1:0] i_frame,
 
-    // records to the encoder
-    output logic        o_valid,
-    input  logic        i_ready,
-    output record_t     o_rec,
-    output logic        o_raw,
-    output raw_reason_e o_reason,
-    output logic        o_first,
-    output logic        o_last,
-    output logic        o_end,
+  // records to the encoder
+  output logic        o_valid,
+  input  logic        i_ready,
+  output record_t     o_rec,
+  output logic        o_raw,
+  output raw_reason_e o_reason,
+  output logic        o_first,
+  output logic        o_last,
+  output logic        o_end,
 
-    output logic o_count_piece
+  output logic o_count_piece
 );
 
   typedef logic [NUM_BANKS-1:0] bank_vec_t;
