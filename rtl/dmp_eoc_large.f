@@ -11,6 +11,7 @@ rtl/dmp_deskew.sv
 rtl/dmp_asm_lost.sv
 rtl/dmp_word_assembler.sv
 rtl/dmp_lb_copy.sv
+rtl/dmp_lb_request.sv
 rtl/dmp_latency_buffer.sv
 rtl/dmp_trigger_matcher.sv
 rtl/dmp_event_builder.sv

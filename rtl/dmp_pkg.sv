@@ -273,6 +273,24 @@ package dmp_pkg;
     logic               evicted;
   } read_desc_t;
 
+  // Lookups of the buffer index. An evict op frees the oldest live crossing,
+  // at the index limit or by the triggered-mode rule.
+  typedef enum logic [1:0] {
+    OP_PREFETCH = 2'd0,
+    OP_REQUEST  = 2'd1,
+    OP_EVICT    = 2'd2,
+    OP_ANSWER   = 2'd3
+  } lookup_op_e;
+
+  typedef struct packed {
+    logic       valid;
+    lookup_op_e kind;
+    xing_t      xing;
+    logic       keep;
+    logic       chain;
+    logic       stream;
+  } lookup_op_t;
+
   // ---------------------------------------------------------------------------
   // Trigger jobs
   // ---------------------------------------------------------------------------

@@ -202,7 +202,7 @@ bind dmp_latency_buffer dmp_fv_latency_buffer_checks #(
     .rec_seq       (rec_xing.seq),
     .close_valid_r (close_valid_r),
     .close_seq     (wr_xing_r.seq),
-    .close_stream  (close_stream),
+    .close_stream  (u_request.close_stream),
     .close_end     (close_first_r ? wr_ptr_r : ptr_after),
     .copy_read     (copy_read),
     .copy_ptr      (copy_ptr),
@@ -215,12 +215,12 @@ bind dmp_latency_buffer dmp_fv_latency_buffer_checks #(
     .look_start    (look_start),
     .look_span     (look_span),
     .evict_counting(evict_count != '0),
-    .triggered_live(!live_stream_r),
-    .live_seq      (live_r.seq),
+    .triggered_live(!u_request.live_stream_r),
+    .live_seq      (live),
     .i_close_valid (i_close_valid),
     .i_close_seq   (i_close_xing.seq),
     .i_cfg         (i_cfg),
     .i_hold_valid  (i_hold_valid),
     .i_hold_seq    (i_hold_seq),
-    .quiet         (!i_rq_valid && rq_empty && (u_copy.pending_r == '0))
+    .quiet         (!i_rq_valid && u_request.rq_empty && (u_copy.pending_r == '0))
 );

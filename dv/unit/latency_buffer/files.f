@@ -6,6 +6,7 @@ rtl/dmp_fifo.sv
 rtl/dmp_ram_sp.sv
 rtl/dmp_slot_store.sv
 rtl/dmp_lb_copy.sv
+rtl/dmp_lb_request.sv
 rtl/dmp_latency_buffer.sv
 rtl/macros/fakeram7_2048x39.sv
 rtl/macros/fakeram7_128x64.sv
