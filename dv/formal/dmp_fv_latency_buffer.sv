@@ -48,10 +48,6 @@ module dmp_fv_latency_buffer
   localparam int LAG_COUNT_W = 4;
   localparam int WRAP_COUNT_W = 2;
 
-  // lookup kinds of the buffer pipeline
-  localparam logic [1:0] OP_EVICT = 2'd2;
-  localparam logic [1:0] OP_ANSWER = 2'd3;
-
   typedef logic [PTR_W-1:0] ptr_t;
   typedef logic [RING_ADDR_W-1:0] addr_t;
 
@@ -273,24 +269,26 @@ module dmp_fv_latency_buffer
   end
 
   a_formal_evict_closed :
-  assert property (@(posedge i_clk) !i_rst_n || !(u_dut.issue_main &&
-                   (u_dut.sel_kind == OP_EVICT)) || seq_ge(
-      u_dut.wm_r, u_dut.sel_xing.seq
+  assert property (@(posedge i_clk) !i_rst_n || !(u_dut.u_request.issue_main &&
+                   (u_dut.u_request.sel_kind == OP_EVICT)) || seq_ge(
+      u_dut.wm_r, u_dut.u_request.sel_xing.seq
   ));
 
   a_formal_live_closed :
-  assert property (@(posedge i_clk) !i_rst_n || seq_ge(u_dut.wm_r + seq_t'(1), u_dut.live_r.seq));
+  assert property (@(posedge i_clk) !i_rst_n || seq_ge(
+      u_dut.wm_r + seq_t'(1), u_dut.u_request.live_r.seq
+  ));
 
   a_formal_free_not_held :
-  assert property (@(posedge i_clk) !i_rst_n || !run_r || !(u_dut.issue && !u_dut.pair_r &&
-                   (u_dut.sel_kind == OP_EVICT) && !u_dut.evict_due) ||
+  assert property (@(posedge i_clk) !i_rst_n || !run_r || !(u_dut.u_request.issue && !u_dut.u_request.pair_r &&
+                   (u_dut.u_request.sel_kind == OP_EVICT) && !u_dut.u_request.evict_due) ||
                    !(hold_valid_r && seq_ge(
-      u_dut.live_r.seq, hold_seq_r
+      u_dut.u_request.live_r.seq, hold_seq_r
   )));
 
   a_formal_index_not_reused :
-  assert property (@(posedge i_clk) !i_rst_n || !(u_dut.issue && u_dut.sel_read) || seq_ge(
-      u_dut.sel_xing.seq + seq_t'(INDEX_DEPTH - EVICT_GUARD / 2), u_dut.wm_r
+  assert property (@(posedge i_clk) !i_rst_n || !(u_dut.u_request.issue && u_dut.u_request.sel_read) || seq_ge(
+      u_dut.u_request.sel_xing.seq + seq_t'(INDEX_DEPTH - EVICT_GUARD / 2), u_dut.wm_r
   ));
 
   a_formal_write_queue :
@@ -392,13 +390,13 @@ module dmp_fv_latency_buffer
   logic                   lag_armed_r;
   logic [LAG_COUNT_W-1:0] lag_count_r;
 
-  assign lag_quiet = !i_rq_valid && u_dut.rq_empty && (u_dut.u_copy.pending_r == '0) &&
+  assign lag_quiet = !i_rq_valid && u_dut.u_request.rq_empty && (u_dut.u_copy.pending_r == '0) &&
                      !(i_hold_valid && seq_ge(
       track_seq_r, hold_seq
   ));
   assign lag_rule = (i_mode == MODE_TRIGGERED) && track_alive && i_close_valid &&
                     (close_xing.seq == track_seq_r + seq_t'(i_cfg.latency) +
-                     seq_t'(i_cfg.window)) && (u_dut.live_r.seq == track_seq_r);
+                     seq_t'(i_cfg.window)) && (u_dut.u_request.live_r.seq == track_seq_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -444,12 +442,12 @@ module dmp_fv_latency_buffer
   cover property (@(posedge i_clk) i_rst_n && index_wrapped_r && u_dut.s2_main);
 
   c_evict :
-  cover property (@(posedge i_clk) i_rst_n && u_dut.issue_main && (u_dut.sel_kind == OP_EVICT) &&
-                  u_dut.evict_due);
+  cover property (@(posedge i_clk) i_rst_n && u_dut.u_request.issue_main && (u_dut.u_request.sel_kind == OP_EVICT) &&
+                  u_dut.u_request.evict_due);
 
   c_triggered_free :
-  cover property (@(posedge i_clk) i_rst_n && u_dut.issue_main && (u_dut.sel_kind == OP_EVICT) &&
-                  !u_dut.evict_due && (i_mode == MODE_TRIGGERED));
+  cover property (@(posedge i_clk) i_rst_n && u_dut.u_request.issue_main && (u_dut.u_request.sel_kind == OP_EVICT) &&
+                  !u_dut.u_request.evict_due && (i_mode == MODE_TRIGGERED));
 
   c_free_lag :
   cover property (@(posedge i_clk) i_rst_n && lag_armed_r && lag_quiet &&

@@ -31,11 +31,11 @@ cover: smtbmc yices
 deep_cover: smtbmc yices
 
 [script]
-prove: read_slang --top dmp_fv_latency_buffer dmp_pkg.sv dmp_fifo.sv dmp_fv_ram_sp.sv dmp_slot_store.sv dmp_lb_copy.sv dmp_latency_buffer.sv dmp_fv_latency_buffer.sv
-bmc: read_slang --top dmp_fv_latency_buffer dmp_pkg.sv dmp_fifo.sv dmp_fv_ram_sp.sv dmp_slot_store.sv dmp_lb_copy.sv dmp_latency_buffer.sv dmp_fv_latency_buffer.sv
-cover: read_slang --top dmp_fv_latency_buffer dmp_pkg.sv dmp_fifo.sv dmp_fv_ram_sp.sv dmp_slot_store.sv dmp_lb_copy.sv dmp_latency_buffer.sv dmp_fv_latency_buffer.sv
-deep: read_slang -G NO_REQUESTS=1 --top dmp_fv_latency_buffer dmp_pkg.sv dmp_fifo.sv dmp_fv_ram_sp.sv dmp_slot_store.sv dmp_lb_copy.sv dmp_latency_buffer.sv dmp_fv_latency_buffer.sv
-deep_cover: read_slang -G NO_REQUESTS=1 --top dmp_fv_latency_buffer dmp_pkg.sv dmp_fifo.sv dmp_fv_ram_sp.sv dmp_slot_store.sv dmp_lb_copy.sv dmp_latency_buffer.sv dmp_fv_latency_buffer.sv
+prove: read_slang --top dmp_fv_latency_buffer dmp_pkg.sv dmp_fifo.sv dmp_fv_ram_sp.sv dmp_slot_store.sv dmp_lb_copy.sv dmp_lb_request.sv dmp_latency_buffer.sv dmp_fv_latency_buffer.sv
+bmc: read_slang --top dmp_fv_latency_buffer dmp_pkg.sv dmp_fifo.sv dmp_fv_ram_sp.sv dmp_slot_store.sv dmp_lb_copy.sv dmp_lb_request.sv dmp_latency_buffer.sv dmp_fv_latency_buffer.sv
+cover: read_slang --top dmp_fv_latency_buffer dmp_pkg.sv dmp_fifo.sv dmp_fv_ram_sp.sv dmp_slot_store.sv dmp_lb_copy.sv dmp_lb_request.sv dmp_latency_buffer.sv dmp_fv_latency_buffer.sv
+deep: read_slang -G NO_REQUESTS=1 --top dmp_fv_latency_buffer dmp_pkg.sv dmp_fifo.sv dmp_fv_ram_sp.sv dmp_slot_store.sv dmp_lb_copy.sv dmp_lb_request.sv dmp_latency_buffer.sv dmp_fv_latency_buffer.sv
+deep_cover: read_slang -G NO_REQUESTS=1 --top dmp_fv_latency_buffer dmp_pkg.sv dmp_fifo.sv dmp_fv_ram_sp.sv dmp_slot_store.sv dmp_lb_copy.sv dmp_lb_request.sv dmp_latency_buffer.sv dmp_fv_latency_buffer.sv
 prep -top dmp_fv_latency_buffer
 cover: chformal -assert -remove
 deep_cover: chformal -assert -remove
@@ -48,5 +48,6 @@ rtl/dmp_fifo.sv
 dv/formal/dmp_fv_ram_sp.sv
 rtl/dmp_slot_store.sv
 rtl/dmp_lb_copy.sv
+rtl/dmp_lb_request.sv
 rtl/dmp_latency_buffer.sv
 dv/formal/dmp_fv_latency_buffer.sv
