@@ -147,6 +147,33 @@ queued or active copy still has to read, and waits while a lookup is in
 flight, so no record is overwritten before it is copied. A descriptor's
 records are always delivered.
 
+Modules
+-------
+The buffer is built from the three modules in the table below. The top level
+instantiates only ``dmp_latency_buffer``, which holds the other two, and its
+ports are those described above.
+
+.. table:: Latency buffer modules
+
+   ========================  ======================================================
+   Module                    Contents
+   ========================  ======================================================
+   ``dmp_latency_buffer``    input registers, write side and write queue, index,
+                             lookup pipeline and result, descriptor FIFO, ring
+                             and counters
+   ``dmp_lb_request``        request FIFO, stream bit of every index slot,
+                             registered checks of the live crossing, and the
+                             selection and issue of lookups
+   ``dmp_lb_copy``           copy jobs, readout FIFO and physical free pointer
+   ========================  ======================================================
+
+``dmp_lb_request`` issues at most one lookup (``lookup_op_t``) a cycle into
+the pipeline of ``dmp_latency_buffer`` and owns ``o_live`` and
+``o_rq_ready``. It takes the watermark and the close of the crossing being
+written from the write side, and a room signal that the buffer derives from
+the descriptor and job FIFO levels and the lookups in flight. The claim stays
+in the lookup result, where ``dmp_lb_copy`` reads it.
+
 7. Trigger Matcher
 ==================
 
