@@ -57,8 +57,8 @@ fi
 
 case $block in
   eoc)
-    units=(edge_extractor deskew word_assembler asm_lost latency_buffer slot_store
-           event_builder regfile timebase fifo ram_sp) ;;
+    units=(edge_extractor deskew word_assembler asm_lost latency_buffer lb_request
+           slot_store event_builder regfile timebase fifo ram_sp) ;;
   cluster_finder)
     units=(cf_input cf_table cf_walk cf_encode cf_output cf_regfile)
     if ((append == 0)) || grep -q $'\tcf_[a-z]*\t' "$table"; then
@@ -374,7 +374,7 @@ catching_test() {
     cf_encode)                          echo unit:cf_encode; return ;;
     cf_input | cf_output | cf_regfile)  cf_catching_test "$unit" "$text"; return ;;
     word_assembler | asm_lost)          echo unit:word_assembler; return ;;
-    latency_buffer | slot_store | fifo) echo unit:latency_buffer; return ;;
+    latency_buffer | lb_request | slot_store | fifo) echo unit:latency_buffer; return ;;
     ram_sp)                             echo top:small:random; return ;;
   esac
 
