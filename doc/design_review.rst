@@ -222,7 +222,7 @@ their covering tests are listed below.
      - medium
      - The word 0x4000_0800 reads as pixel (128, 1) as a record and as pixel (128, 0) as a cluster word, so a link with one control flag cannot decode the output.
      - Every output word carries a 2-bit kind that holds with the data, the datasheet says the link must carry both bits, and the block is not offered as a drop-in behind the EOC.
-     - every cluster finder top-level test (the sink decodes by kind), a_output_held at the top level
+     - every cluster finder top-level test (the sink decodes by kind), a_hold_while_stalled in the output unit
    * - CF4
      - medium
      - Triggered mode, window 4, output stalled during a 32-record drain: empty-window and timeout headers keep arriving, take no bank and had no bound on their storage, so a design following the stall rule drops or reorders them.

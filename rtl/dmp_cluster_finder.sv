@@ -249,21 +249,10 @@ module dmp_cluster_finder
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_valid_low_in_reset :
+  // The output rules (held data and kind, idle words, kinds sent) are
+  // asserted in the output unit, which drives the port directly.
+  a_ports_quiet_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_valid && !o_ready && !o_pready && !o_pslverr);
-
-  a_output_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_valid && !i_ready) |=> (o_valid && $stable(
-      {o_data, o_kind}
-  )));
-
-  a_kind_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> (o_kind != 2'd3));
-
-  a_idle_word_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_valid && (o_kind == KIND_CONTROL) && (o_data[31:30] == HDR_IDLE)) |-> (o_data == '0));
 `endif
 
 endmodule
