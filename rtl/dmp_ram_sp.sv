@@ -23,6 +23,9 @@ module dmp_ram_sp #(
   localparam int BIG_WIDTH = 39;
   localparam int WIDE_DEPTH = 128;
   localparam int WIDE_WIDTH = 64;
+  localparam int ROW_DEPTH = 256;
+  localparam int NARROW_WIDTH = 32;
+  localparam int ROW_WIDTH = 256;
   localparam int BYTE_DEPTH = 512;
   localparam int BYTE_WIDTH = 8;
   localparam int BYTE_LANES = (WIDTH + BYTE_WIDTH - 1) / BYTE_WIDTH;
@@ -107,6 +110,58 @@ module dmp_ram_sp #(
     if (WIDTH < WIDE_WIDTH) begin : g_spare
       logic unused_rdata;
       assign unused_rdata = ^rdata[WIDE_WIDTH-1:WIDTH];
+    end
+
+  end else if (DEPTH == ROW_DEPTH && WIDTH <= NARROW_WIDTH) begin : g_256x32
+
+    // -------------------------------------------------------------------------
+    // fakeram7_256x32
+    // -------------------------------------------------------------------------
+    logic [NARROW_WIDTH-1:0] wdata;
+    logic [NARROW_WIDTH-1:0] rdata;
+
+    assign wdata = NARROW_WIDTH'(i_wdata);
+
+    fakeram7_256x32 u_macro (
+        .clk    (i_clk),
+        .ce_in  (i_ce),
+        .we_in  (i_we),
+        .addr_in(i_addr),
+        .wd_in  (wdata),
+        .rd_out (rdata)
+    );
+
+    assign o_rdata = rdata[WIDTH-1:0];
+
+    if (WIDTH < NARROW_WIDTH) begin : g_spare
+      logic unused_rdata;
+      assign unused_rdata = ^rdata[NARROW_WIDTH-1:WIDTH];
+    end
+
+  end else if (DEPTH == ROW_DEPTH && WIDTH <= ROW_WIDTH) begin : g_256x256
+
+    // -------------------------------------------------------------------------
+    // fakeram7_256x256
+    // -------------------------------------------------------------------------
+    logic [ROW_WIDTH-1:0] wdata;
+    logic [ROW_WIDTH-1:0] rdata;
+
+    assign wdata = ROW_WIDTH'(i_wdata);
+
+    fakeram7_256x256 u_macro (
+        .clk    (i_clk),
+        .ce_in  (i_ce),
+        .we_in  (i_we),
+        .addr_in(i_addr),
+        .wd_in  (wdata),
+        .rd_out (rdata)
+    );
+
+    assign o_rdata = rdata[WIDTH-1:0];
+
+    if (WIDTH < ROW_WIDTH) begin : g_spare
+      logic unused_rdata;
+      assign unused_rdata = ^rdata[ROW_WIDTH-1:WIDTH];
     end
 
   end else if (DEPTH == BYTE_DEPTH) begin : g_512x8

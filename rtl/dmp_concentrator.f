@@ -1,0 +1,6 @@
+// =============================================================================
+// dmp_concentrator.f : RTL sources of the module data concentrator
+// =============================================================================
+rtl/dmp_mc_pkg.sv
+rtl/dmp_ram_sp.sv
+rtl/dmp_concentrator.sv
