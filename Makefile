@@ -13,7 +13,10 @@ RTL_LIST_small := rtl/dmp_eoc_small.f
 CF_TOP         := dmp_cluster_finder
 CF_LIST        := rtl/dmp_cluster_finder.f
 CF_SOURCES     := rtl/dmp_cluster_finder.sv $(wildcard rtl/dmp_cf_*.sv)
-EOC_SOURCES    := $(filter-out $(CF_SOURCES),$(wildcard rtl/*.sv))
+MC_TOP         := dmp_concentrator
+MC_LIST        := rtl/dmp_concentrator.f
+MC_SOURCES     := rtl/dmp_concentrator.sv $(wildcard rtl/dmp_mc_*.sv)
+EOC_SOURCES    := $(filter-out $(CF_SOURCES) $(MC_SOURCES),$(wildcard rtl/*.sv))
 MODEL_LIST     := rtl/macros/models.f
 TEST_LIST      := dv/tests/tests.list
 SDC            := syn/dmp_eoc.sdc
@@ -54,10 +57,10 @@ ci:
 # File lists
 # -----------------------------------------------------------------------------
 # Every file named must exist and every RTL file must be named, so that a unit
-# that lands without its list entry fails here. The cluster finder's sources
-# are listed in its own file list only.
+# that lands without its list entry fails here. The sources of the cluster
+# finder and of the concentrator are listed in their own file lists only.
 filelists:
-	@for list in $(RTL_LIST_large) $(RTL_LIST_small) $(MODEL_LIST) $(CF_LIST); do \
+	@for list in $(RTL_LIST_large) $(RTL_LIST_small) $(MODEL_LIST) $(CF_LIST) $(MC_LIST); do \
 	  test -f $$list || { echo "missing file list $$list"; exit 1; }; \
 	  for source in $$(sed -e 's@//.*@@' $$list); do \
 	    test -f $$source || { echo "$$list: $$source is missing"; exit 1; }; \
@@ -70,6 +73,9 @@ filelists:
 	done
 	@for source in $(CF_SOURCES); do \
 	  grep -qx "$$source" $(CF_LIST) || { echo "$(CF_LIST): $$source is not listed"; exit 1; }; \
+	done
+	@for source in $(MC_SOURCES); do \
+	  grep -qx "$$source" $(MC_LIST) || { echo "$(MC_LIST): $$source is not listed"; exit 1; }; \
 	done
 	@for source in rtl/macros/*.sv; do \
 	  grep -qx "$$source" $(MODEL_LIST) || { echo "$(MODEL_LIST): $$source is not listed"; exit 1; }; \
