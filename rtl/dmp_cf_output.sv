@@ -4,36 +4,39 @@
 
 module dmp_cf_output
   import dmp_cf_pkg::*;
-(
-  input  logic                   i_clk,
-  input  logic                   i_rst_n,
+#(
+  parameter  int HDR_QUEUE_DEPTH = HDR_DEPTH,
+  localparam int LEVEL_W         = $clog2(HDR_QUEUE_DEPTH + 1)
+) (
+  input logic i_clk,
+  input logic i_rst_n,
 
   // headers from the input
-  input  logic                   i_hdr_valid,
-  output logic                   o_hdr_ready,
-  input  word_t                  i_hdr,
-  input  load_seq_t              i_hdr_tag,
-  output logic [HDR_LEVEL_W-1:0] o_hdr_level,
+  input  logic                    i_hdr_valid,
+  output logic                    o_hdr_ready,
+  input  word_t                   i_hdr,
+  input  load_seq_t               i_hdr_tag,
+  output logic      [LEVEL_W-1:0] o_hdr_level,
 
   // words from the encoder
-  input  logic                   i_item_valid,
-  output logic                   o_item_ready,
-  input  word_t                  i_item_data,
-  input  kind_e                  i_item_kind,
-  input  raw_reason_e            i_item_reason,
-  input  logic                   i_item_end,
+  input  logic        i_item_valid,
+  output logic        o_item_ready,
+  input  word_t       i_item_data,
+  input  kind_e       i_item_kind,
+  input  raw_reason_e i_item_reason,
+  input  logic        i_item_end,
 
   // output port
-  output logic                   o_valid,
-  input  logic                   i_ready,
-  output word_t                  o_data,
-  output kind_e                  o_kind,
+  output logic  o_valid,
+  input  logic  i_ready,
+  output word_t o_data,
+  output kind_e o_kind,
 
   // counter events
-  output logic                   o_count_cluster,
-  output logic                   o_count_raw_error,
-  output logic                   o_count_raw_disabled,
-  output logic                   o_count_raw_fallback
+  output logic o_count_cluster,
+  output logic o_count_raw_error,
+  output logic o_count_raw_disabled,
+  output logic o_count_raw_fallback
 );
 
   localparam int HDR_ENTRY_W = LOAD_SEQ_W + WORD_W;
@@ -41,20 +44,20 @@ module dmp_cf_output
   // ---------------------------------------------------------------------------
   // Header queue
   // ---------------------------------------------------------------------------
-  logic                   hdr_push;
-  logic                   hdr_pop;
-  logic                   hdr_full;
-  logic                   hdr_empty;
-  logic [HDR_ENTRY_W-1:0] hdr_head;
-  word_t                  hdr_word;
-  load_seq_t              hdr_tag;
+  logic                        hdr_push;
+  logic                        hdr_pop;
+  logic                        hdr_full;
+  logic                        hdr_empty;
+  logic      [HDR_ENTRY_W-1:0] hdr_head;
+  word_t                       hdr_word;
+  load_seq_t                   hdr_tag;
 
   assign hdr_push    = i_hdr_valid && !hdr_full;
   assign o_hdr_ready = !hdr_full;
 
   dmp_fifo #(
-    .WIDTH(HDR_ENTRY_W),
-    .DEPTH(HDR_DEPTH)
+      .WIDTH(HDR_ENTRY_W),
+      .DEPTH(HDR_QUEUE_DEPTH)
   ) u_hdr_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -96,39 +99,79 @@ module dmp_cf_output
   end
 
   // ---------------------------------------------------------------------------
-  // Output register
+  // Output buffer
   // ---------------------------------------------------------------------------
+  // The port register drives the port, and a spare register takes the word
+  // accepted in a cycle in which the port stalls. The buffer takes a word
+  // whenever the spare is empty, so i_ready reaches register enables only.
   logic        valid_r;
   word_t       data_r;
   kind_e       kind_r;
   raw_reason_e reason_r;
+  logic        spare_valid_r;
+  word_t       spare_data_r;
+  kind_e       spare_kind_r;
+  raw_reason_e spare_reason_r;
+  logic        word_in;
+  word_t       in_data;
+  kind_e       in_kind;
+  raw_reason_e in_reason;
+  logic        port_free;
   logic        transfer;
 
-  assign load = !valid_r || i_ready;
+  assign load      = !spare_valid_r;
+  assign word_in   = hdr_pop || item_take;
+  assign port_free = !valid_r || i_ready;
+
+  // due header, else encoder word, else idle fill
+  always_comb begin
+    if (hdr_due) begin
+      in_data   = hdr_word;
+      in_kind   = KIND_CONTROL;
+      in_reason = RAW_NONE;
+    end else if (i_item_valid) begin
+      in_data   = i_item_data;
+      in_kind   = i_item_kind;
+      in_reason = i_item_reason;
+    end else begin
+      in_data   = '0;
+      in_kind   = KIND_CONTROL;
+      in_reason = RAW_NONE;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_r  <= 1'b0;
-      data_r   <= '0;
-      kind_r   <= KIND_CONTROL;
-      reason_r <= RAW_NONE;
+      valid_r       <= 1'b0;
+      data_r        <= '0;
+      kind_r        <= KIND_CONTROL;
+      reason_r      <= RAW_NONE;
+      spare_valid_r <= 1'b0;
     end else begin
       valid_r <= 1'b1;
-      if (load) begin
-        if (hdr_due) begin
-          data_r   <= hdr_word;
-          kind_r   <= KIND_CONTROL;
-          reason_r <= RAW_NONE;
-        end else if (i_item_valid) begin
-          data_r   <= i_item_data;
-          kind_r   <= i_item_kind;
-          reason_r <= i_item_reason;
+      if (port_free) begin
+        spare_valid_r <= 1'b0;
+        if (spare_valid_r) begin
+          data_r   <= spare_data_r;
+          kind_r   <= spare_kind_r;
+          reason_r <= spare_reason_r;
         end else begin
-          data_r   <= '0;
-          kind_r   <= KIND_CONTROL;
-          reason_r <= RAW_NONE;
+          data_r   <= in_data;
+          kind_r   <= in_kind;
+          reason_r <= in_reason;
         end
+      end else if (word_in) begin
+        spare_valid_r <= 1'b1;
       end
+    end
+  end
+
+  // spare payload, not reset
+  always_ff @(posedge i_clk) begin
+    if (word_in) begin
+      spare_data_r   <= in_data;
+      spare_kind_r   <= in_kind;
+      spare_reason_r <= in_reason;
     end
   end
 
@@ -187,6 +230,13 @@ module dmp_cf_output
   a_item_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_item_valid |-> ((i_item_kind == KIND_RECORD) || (i_item_kind == KIND_CLUSTER)));
+
+  a_spare_behind_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) spare_valid_r |-> valid_r);
+
+  a_spare_only_when_stalled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (word_in && !port_free) |-> !spare_valid_r);
 
   a_queue_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hdr_push |-> !hdr_full);

@@ -102,6 +102,7 @@ package dmp_cf_pkg;
   localparam int LOAD_MAX = 32;
   localparam int NUM_BANKS = 3;
   localparam int HDR_DEPTH = 16;
+  localparam int ENCODE_DEPTH = 16;
 
   // A piece holds at most one record of each group of its 3 x 3 frame.
   localparam int PIECE_MAX = 9;
@@ -113,9 +114,14 @@ package dmp_cf_pkg;
   localparam int BANK_COUNT_W = $clog2(NUM_BANKS + 1);
   localparam int HDR_LEVEL_W = $clog2(HDR_DEPTH + 1);
 
-  // Loads are numbered modulo 64 for the header tags. Far fewer than 32
-  // loads can be in flight behind a header, so equality is unambiguous.
-  localparam int LOAD_SEQ_W = 6;
+  // Header tags number the loads modulo 2 ** LOAD_SEQ_W. A load closed at the
+  // input keeps a record in an input slot, a bank, an entry of the encoder's
+  // record queue or the encoder's output register until its last word enters
+  // the output buffer, and each of these holds records of one load. The
+  // header queue holds no records. Tags are sized so that these loads span
+  // less than half the range.
+  localparam int LOADS_IN_FLIGHT = 2 + NUM_BANKS + ENCODE_DEPTH + 1;
+  localparam int LOAD_SEQ_W = $clog2(LOADS_IN_FLIGHT + 1) + 1;
 
   typedef logic [LOAD_MAX-1:0] entry_vec_t;
   typedef logic [LOAD_SEQ_W-1:0] load_seq_t;

@@ -8,6 +8,7 @@
 localparam int          CF_LOAD_SIZE     = 32;
 localparam int          CF_HEADER_DEPTH  = 16;
 localparam int          CF_INPUT_DEPTH   = 2;
+localparam int          CF_OUTPUT_SPARE  = 1;
 localparam int          CF_FINE_MAX      = 191;
 localparam int          CF_COLUMNS       = 512;
 localparam int          CF_ROWS          = 256;

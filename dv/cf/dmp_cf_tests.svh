@@ -329,7 +329,8 @@ class dmp_cf_tests;
     bit           slverr;
     longint       words_before;
 
-    // bare headers while the output holds its word: 16 queued and 2 at the input
+    // bare headers while the output holds its word: 1 in the output buffer's
+    // spare register, 16 queued and 2 at the input
     env.sink.ready_low_pm = 0;
     env.wait_cycles(20);
     env.sink.stall(env.cycle + 1, 1 << 30);
@@ -343,9 +344,9 @@ class dmp_cf_tests;
       endcase
     end
     env.wait_cycles(100);
-    if (env.in_words - words_before != CF_HEADER_DEPTH + CF_INPUT_DEPTH)
+    if (env.in_words - words_before != CF_OUTPUT_SPARE + CF_HEADER_DEPTH + CF_INPUT_DEPTH)
       env.fail($sformatf("%0d headers taken against a stalled output, %0d expected", env.in_words - words_before,
-                         CF_HEADER_DEPTH + CF_INPUT_DEPTH));
+                         CF_OUTPUT_SPARE + CF_HEADER_DEPTH + CF_INPUT_DEPTH));
     if (env.vif.in_ready !== 1'b0) env.fail("o_ready high with the header queue full");
     env.read(CF_ADDR_STATUS, status, slverr);
     if (status != (CF_HEADER_DEPTH << 16))
