@@ -22,3 +22,13 @@ _Static_assert((DMP_CF_CTRL_RESET & DMP_CF_CTRL_TIME_WIN_MASK) >> DMP_CF_CTRL_TI
                "cluster finder TIME_WIN reset");
 _Static_assert((0x0A0A1904u & DMP_CF_WORD_COLUMN_MASK) >> DMP_CF_WORD_COLUMN_SHIFT == 20u,
                "cluster word COLUMN");
+
+#include "dmp_concentrator_regs.h"
+
+_Static_assert(DMP_MC_CHIP_COUNT(7, DMP_MC_CHIP_PROTOCOL) == 0x002E4u,
+               "concentrator CHIP_COUNT strides");
+_Static_assert(DMP_MC_LINK_COUNT(DMP_MC_LINK_TRIG_LOST) == 0x00098u, "concentrator LINK_COUNT stride");
+_Static_assert((DMP_MC_CTRL_RESET & DMP_MC_CTRL_CHIP_EN_MASK) >> DMP_MC_CTRL_CHIP_EN_SHIFT == 0xFFu,
+               "concentrator CHIP_EN reset");
+_Static_assert(DMP_MC_CHIP_COUNT(0, DMP_MC_CHIP_COUNTERS) <= DMP_MC_CHIP_COUNT(1, 0),
+               "concentrator chip counters fit their stride");
