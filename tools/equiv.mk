@@ -30,16 +30,17 @@ eq_spec = $(1):$(call pnr_top,$(1)):$(call pnr_enum,$(1)):$(call pnr_list,$(1)):
 # -----------------------------------------------------------------------------
 # Synthesized units
 # -----------------------------------------------------------------------------
-# The units of the layout table, and the whole top as run eoc, synthesized as
-# for layout and proved without it. EQ_SYNTH_RUNS picks a subset.
+# The units of the layout table, and the whole tops as runs eoc, eoc_small
+# and cf, synthesized as for layout and proved without it. EQ_SYNTH_RUNS
+# picks a subset.
 EQ_SYNTH_DIR   := $(BUILD_DIR)/equiv_synth
-EQ_SYNTH_TABLE := $(PNR_TABLE) eoc:$(TOP):large eoc_small:$(TOP):small
-EQ_SYNTH_RUNS  ?= $(foreach entry,$(EQ_SYNTH_TABLE),$(word 1,$(subst :, ,$(entry))))
+EQ_SYNTH_TABLE := $(PNR_TABLE) eoc:$(TOP):large eoc_small:$(TOP):small cf:$(CF_TOP):cf
+EQ_SYNTH_RUNS  ?= $(call table_runs,$(EQ_SYNTH_TABLE))
 
-eq_synth_field = $(word $(2),$(subst :, ,$(filter $(1):%,$(EQ_SYNTH_TABLE))))
+eq_synth_field = $(call table_field,$(EQ_SYNTH_TABLE),$(1),$(2))
 eq_synth_build = $(call eq_synth_field,$(1),3)
-eq_synth_enum  = $(if $(filter any,$(call eq_synth_build,$(1))),-,$(BUILD_ENUM_$(call eq_synth_build,$(1))))
-eq_synth_list  = $(RTL_LIST_$(if $(filter any,$(call eq_synth_build,$(1))),large,$(call eq_synth_build,$(1))))
+eq_synth_enum  = $(call run_enum,$(call eq_synth_build,$(1)))
+eq_synth_list  = $(RUN_LIST_$(call eq_synth_build,$(1)))
 eq_synth_spec  = $(1):$(call eq_synth_field,$(1),2):$(call eq_synth_enum,$(1)):$(EQ_SYNTH_DIR)/$(1)/sources.f:$(EQ_SYNTH_DIR)/$(1)/synth/$(call eq_synth_field,$(1),2).v:$(EQ_SYNTH_DIR)/$(1)/synth/stages
 
 .PHONY: equiv-synth equiv-synth-one

@@ -2,8 +2,8 @@
 # =============================================================================
 # gatelevel_run.py : gate-level test runner for Poppy
 # =============================================================================
-"""Runs the gate-level tests of a list on the synthesized netlist in Poppy,
-from unknown register values, and judges each run from its log."""
+"""Runs the gate-level tests of each block's list on its synthesized netlist
+in Poppy, from unknown register values, and judges each run from its log."""
 
 import dataclasses
 import os
@@ -13,20 +13,37 @@ import sys
 import runner
 
 ERROR_LINE = re.compile(r"^(ERROR|FATAL|TEST FAILED)|\bERROR gl:", re.MULTILINE)
-COMPARED = re.compile(r"^SCOREBOARD: (\d+) words seen, (\d+) expected, (\d+) compared "
-                      r"\((\d+) records, (\d+) headers\), (\w+)", re.MULTILINE)
-SCOREBOARD_ERRORS = re.compile(r"^SCOREBOARD: (\d+) errors", re.MULTILINE)
 START = re.compile(r"^gl: first edge (with|without) an unknown output", re.MULTILINE)
 EDGES = re.compile(r"^gl: (\d+) edges checked in reset, (\d+) after reset", re.MULTILINE)
 CONTROL = re.compile(r"^gl: (o_\w+) unknown after reset (\d+), unknown in reset (\d+), "
                      r"wrong reset value (\d+)", re.MULTILINE)
 DATA = re.compile(r"^gl: o_data unknown with o_valid (\d+), o_prdata unknown in a read (\d+)",
                   re.MULTILINE)
+
+# EOC: scoreboard summary and records by sector
+COMPARED = re.compile(r"^SCOREBOARD: (\d+) words seen, (\d+) expected, (\d+) compared "
+                      r"\((\d+) records, (\d+) headers\), (\w+)", re.MULTILINE)
+SCOREBOARD_ERRORS = re.compile(r"^SCOREBOARD: (\d+) errors", re.MULTILINE)
 SECTORS = re.compile(r"^gl: records by sector (\d+) (\d+) (\d+) (\d+)", re.MULTILINE)
-CONTROLS = ("o_valid", "o_ctrl", "o_first", "o_inj", "o_pready", "o_pslverr")
-# outputs that the datasheet holds low in reset
-RESET_VALUES = ("o_valid", "o_inj", "o_pready", "o_pslverr")
-TOP = "tb"
+
+# Cluster finder: lossless check and output words by kind
+LOSSLESS = re.compile(r"^TARGET Lossless: (\d+) errors over (\d+) records", re.MULTILINE)
+KINDS = re.compile(r"^gl: words by kind (\d+) (\d+) (\d+) (\d+), idles (\d+)", re.MULTILINE)
+
+
+@dataclasses.dataclass
+class Block:
+    top: str
+    controls: tuple
+    reset_values: tuple  # outputs that the datasheet holds low in reset
+
+
+BLOCKS = {
+    "eoc": Block("tb", ("o_valid", "o_ctrl", "o_first", "o_inj", "o_pready", "o_pslverr"),
+                 ("o_valid", "o_inj", "o_pready", "o_pslverr")),
+    "cf": Block("tb_cluster_finder", ("o_valid", "o_kind", "o_ready", "o_pready", "o_pslverr"),
+                ("o_valid", "o_ready", "o_pready", "o_pslverr")),
+}
 
 
 # -----------------------------------------------------------------------------
@@ -35,6 +52,9 @@ TOP = "tb"
 @dataclasses.dataclass(eq=False)
 class Test(runner.Test):
     min_records: int
+    block: str = ""
+    files: str = ""
+    netlist: str = ""
 
 
 def read_list(path):
@@ -58,11 +78,11 @@ def read_list(path):
 # Cell and macro models run without their specify blocks. Registers start
 # unknown, because no two-state or initial-value option is given.
 def poppy_command(test, args, status_path):
-    command = ["poppy", "sim", "-f", args.files, args.netlist]
+    command = ["poppy", "sim", "-f", test.files, test.netlist]
     for library in args.library:
         command += ["-v", library]
-    command += ["-nospecify", "--timescale", "1ps/1ps", "--top", TOP, "--seed", str(test.seed),
-                "--status", status_path]
+    command += ["-nospecify", "--timescale", "1ps/1ps", "--top", BLOCKS[test.block].top,
+                "--seed", str(test.seed), "--status", status_path]
     return command + test.plusargs
 
 
@@ -71,7 +91,7 @@ def poppy_command(test, args, status_path):
 # -----------------------------------------------------------------------------
 # Every check must find its line. A missing summary line fails the run.
 def judge(test, status, text, timeout):
-    facts = {"records": "-", "headers": "-", "sectors": "-", "in": "-", "after": "-"}
+    facts = {"records": "-", "headers": "-", "spread": "-", "in": "-", "after": "-"}
     problems = []
     early = runner.ended_early(status, timeout)
     if early:
@@ -85,6 +105,15 @@ def judge(test, status, text, timeout):
     if not runner.PASS_LINE.search(text):
         problems.append("no TEST PASSED line")
 
+    if test.block == "eoc":
+        judge_eoc(test, text, facts, problems)
+    else:
+        judge_cf(test, text, facts, problems)
+    judge_unknowns(test, text, facts, problems)
+    return facts, problems
+
+
+def judge_eoc(test, text, facts, problems):
     compared = COMPARED.search(text)
     errors = SCOREBOARD_ERRORS.search(text)
     if not compared or not errors:
@@ -97,32 +126,64 @@ def judge(test, status, text, timeout):
         if int(errors.group(1)) != 0:
             problems.append(f"{errors.group(1)} scoreboard errors")
 
+    sectors = SECTORS.search(text)
+    if not sectors:
+        problems.append("no records by sector")
+        return
+    facts["spread"] = "sectors " + "/".join(sectors.groups())
+    if any(int(count) == 0 for count in sectors.groups()):
+        problems.append("a sector sent no record")
+
+
+# The kinds are records, control words and cluster words. Every run must send
+# control and cluster words, and none of the unused kind.
+def judge_cf(test, text, facts, problems):
+    lossless = LOSSLESS.search(text)
+    if not lossless:
+        problems.append("no lossless summary")
+    else:
+        facts["records"] = lossless.group(2)
+        if int(lossless.group(2)) < test.min_records:
+            problems.append(f"{lossless.group(2)} records checked, under {test.min_records}")
+        if int(lossless.group(1)) != 0:
+            problems.append(f"{lossless.group(1)} scoreboard errors")
+
+    kinds = KINDS.search(text)
+    if not kinds:
+        problems.append("no words by kind")
+        return
+    record, control, cluster, unused = (int(count) for count in kinds.groups()[:4])
+    facts["headers"] = str(control)
+    facts["spread"] = f"kinds {record}/{control}/{cluster}"
+    if control == 0 or cluster == 0:
+        problems.append("no control or no cluster word sent")
+    if unused:
+        problems.append(f"{unused} words of the unused kind")
+
+
+def judge_unknowns(test, text, facts, problems):
+    controls_expected = BLOCKS[test.block].controls
     start = START.search(text)
     edges = EDGES.search(text)
     controls = {match.group(1): match for match in CONTROL.finditer(text)}
     data = DATA.search(text)
-    sectors = SECTORS.search(text)
-    if not (start and edges and data and sectors) or set(controls) != set(CONTROLS):
+    if not (start and edges and data) or set(controls) != set(controls_expected):
         problems.append("no unknown-value summary")
-        return facts, problems
+        return
 
     facts["in"] = edges.group(1)
     facts["after"] = edges.group(2)
-    facts["sectors"] = "/".join(sectors.groups())
     if start.group(1) == "without":
         problems.append("every output was known at the first edge, so the run did not start from X")
     if int(edges.group(1)) == 0 or int(edges.group(2)) == 0:
         problems.append("no edge checked in or after reset")
-    for name in CONTROLS:
+    for name in controls_expected:
         if int(controls[name].group(2)):
             problems.append(f"{name} unknown after reset in {controls[name].group(2)} edges")
-        if name in RESET_VALUES and int(controls[name].group(4)):
+        if name in BLOCKS[test.block].reset_values and int(controls[name].group(4)):
             problems.append(f"{name} off its reset value in {controls[name].group(4)} edges")
     if int(data.group(1)) or int(data.group(2)):
         problems.append("unknown o_data or o_prdata")
-    if any(int(count) == 0 for count in sectors.groups()):
-        problems.append("a sector sent no record")
-    return facts, problems
 
 
 def run_one(test, args):
@@ -136,19 +197,40 @@ def run_one(test, args):
 # -----------------------------------------------------------------------------
 # Main
 # -----------------------------------------------------------------------------
+def read_blocks(specs):
+    tests = []
+    for spec in specs:
+        fields = spec.split(":")
+        if len(fields) != 4 or fields[0] not in BLOCKS:
+            sys.exit(f"expected --block {'|'.join(BLOCKS)}:test_list:file_list:netlist, not {spec}")
+        block, test_list, files, netlist = fields
+        for path in (test_list, files, netlist):
+            if not os.path.isfile(path):
+                sys.exit(f"missing input {path}")
+        for test in read_list(test_list):
+            test.block, test.files, test.netlist = block, files, netlist
+            tests.append(test)
+    names = [test.name for test in tests]
+    if len(set(names)) != len(names):
+        sys.exit("a test name appears twice in the lists")
+    return tests
+
+
 def main():
-    parser = runner.arguments(__doc__, 2, 1200, "seconds per run")
-    parser.add_argument("--files", required=True, help="file list of the testbench")
-    parser.add_argument("--netlist", required=True)
+    parser = runner.arguments(__doc__, 2, 1200, "seconds per run", test_list=False)
+    parser.add_argument("--block", action="append", default=[],
+                        help="block:test_list:file_list:netlist, once a block")
     parser.add_argument("--library", action="append", default=[], help="cell model file")
     args = parser.parse_args()
 
-    for path in [args.files, args.netlist] + args.library:
+    for path in args.library:
         if not os.path.isfile(path):
             sys.exit(f"missing input {path}")
     if not args.library:
         sys.exit("no cell model files")
-    tests = runner.select(read_list(args.test_list), args.only)
+    if not args.block:
+        sys.exit("no blocks")
+    tests = runner.select(read_blocks(args.block), args.only)
     os.makedirs(os.path.join(args.out, "logs"), exist_ok=True)
 
     results = runner.run_all(
@@ -162,27 +244,27 @@ def main():
     results.sort(key=lambda result: order[result[0].name])
     width = max(len(test.name) for test in tests)
     print()
-    print(f"{'test':<{width}}  {'result':<6} {'time':>6} {'records':>8} {'headers':>8} "
-          f"{'edges in reset':>14} {'after':>8}  records by sector")
+    print(f"{'test':<{width}}  {'block':<5} {'result':<6} {'time':>6} {'records':>8} {'headers':>8} "
+          f"{'edges in reset':>14} {'after':>8}  records by sector or words by kind")
     print("-" * (width + 80))
     failed = 0
     for test, seconds, facts, problems, log_path in results:
         verdict = "FAIL" if problems else "PASS"
         failed += bool(problems)
-        print(f"{test.name:<{width}}  {verdict:<6} {seconds:>5.0f}s {facts['records']:>8} "
-              f"{facts['headers']:>8} {facts['in']:>14} {facts['after']:>8}  {facts['sectors']}")
+        print(f"{test.name:<{width}}  {test.block:<5} {verdict:<6} {seconds:>5.0f}s {facts['records']:>8} "
+              f"{facts['headers']:>8} {facts['in']:>14} {facts['after']:>8}  {facts['spread']}")
         for problem in problems:
             print(f"{'':<{width}}  {problem} ({log_path})")
     print("-" * (width + 80))
     print(f"PASS {len(results) - failed}  FAIL {failed}")
 
     with open(os.path.join(args.out, "results.tsv"), "w", encoding="utf-8") as handle:
-        handle.write("test\tverdict\tseconds\trecords\theaders\tedges_in_reset\tedges_after_reset\t"
-                     "sectors\tlog\n")
+        handle.write("test\tblock\tverdict\tseconds\trecords\theaders\tedges_in_reset\t"
+                     "edges_after_reset\tspread\tlog\n")
         for test, seconds, facts, problems, log_path in results:
-            handle.write(f"{test.name}\t{'FAIL' if problems else 'PASS'}\t{seconds:.0f}\t"
+            handle.write(f"{test.name}\t{test.block}\t{'FAIL' if problems else 'PASS'}\t{seconds:.0f}\t"
                          f"{facts['records']}\t{facts['headers']}\t{facts['in']}\t{facts['after']}\t"
-                         f"{facts['sectors']}\t{log_path}\n")
+                         f"{facts['spread']}\t{log_path}\n")
     return 1 if failed else 0
 
 

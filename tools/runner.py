@@ -19,9 +19,10 @@ PASS_LINE = re.compile(r"^\s*TEST PASSED\s*$", re.MULTILINE)
 # -----------------------------------------------------------------------------
 # Test list
 # -----------------------------------------------------------------------------
-def arguments(description, jobs, timeout, timeout_help):
+def arguments(description, jobs, timeout, timeout_help, test_list=True):
     parser = argparse.ArgumentParser(description=description)
-    parser.add_argument("test_list")
+    if test_list:
+        parser.add_argument("test_list")
     parser.add_argument("--out", required=True, help="build folder")
     parser.add_argument("--jobs", type=int, default=jobs)
     parser.add_argument("--timeout", type=int, default=timeout, help=timeout_help)

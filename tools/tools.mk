@@ -25,9 +25,10 @@ elab_check_top = $(SYNTH) lint --top $(1) --rules chip --no-latches -f $(2) > $(
 SYNTH_LIBS     := $(sort $(wildcard $(ASAP7_LIB_DIR)/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*))
 SYNTH_MACROS   := $(addprefix $(ASAP7_LIB_DIR)/,fakeram7_2048x39.lib fakeram7_128x64.lib fakeram_512x8.lib)
 
-# $(call synth_run,build,out_dir)
-synth_run = TMPDIR=/tmp $(SYNTH) tools/synth.tcl $(TOP) $(BUILD_ENUM_$(1)) $(RTL_LIST_$(1)) \
-	$(SDC) $(2) $(SYNTH_LIBS) $(SYNTH_MACROS) > $(2)/synth.log 2>&1
+# A build_enum of - leaves the top's parameters at their defaults.
+# $(call synth_run,top,build_enum,file_list,out_dir)
+synth_run = TMPDIR=/tmp $(SYNTH) tools/synth.tcl $(1) $(2) $(3) \
+	$(SDC) $(4) $(SYNTH_LIBS) $(SYNTH_MACROS) > $(4)/synth.log 2>&1
 
 synth_summary = python3 tools/synth_summary.py $(1)/synth.log > $(1)/summary.txt
 
