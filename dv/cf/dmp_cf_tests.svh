@@ -28,7 +28,7 @@ class dmp_cf_tests;
   function bit known(string name);
     case (name)
       "random", "idle_inside", "loads", "headers", "repeats", "boundaries", "long", "fallback",
-      "ctrl", "registers", "reset", "counter_reads", "target_rated", "target_drain":
+      "ctrl", "registers", "reset", "counter_reads", "rated_ctrl", "target_rated", "target_drain":
         return 1'b1;
       default: return 1'b0;
     endcase
@@ -50,6 +50,7 @@ class dmp_cf_tests;
       "registers":    registers_test();
       "reset":        reset_test();
       "counter_reads": counter_reads_test();
+      "rated_ctrl":   rated_ctrl_test();
       "target_rated": target_rated_test();
       "target_drain": target_drain_test();
       default: ;
@@ -873,6 +874,42 @@ class dmp_cf_tests;
     env.source.stream = null;
     env.source.push_idle();
     env.drain();
+    records_limit = 1;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Rated stream with CTRL changes
+  // ---------------------------------------------------------------------------
+  // The stream of the rated target under backpressure and output stalls, with
+  // CTRL written after each quarter of the records: a narrow window, then
+  // clustering off, then the reset value. +records sets the length.
+  task rated_ctrl_test();
+    dmp_cf_stream stream;
+    int unsigned  values[3] = '{'h0000_4001, 'h0000_BF00, CF_CTRL_RESET};
+    longint       share;
+
+    stream                     = new_stream();
+    stream.cycles_per_crossing = CF_CYCLES_PER_BC;
+    offer_policy(0, 0, 1000, 0);
+    env.sink.ready_low_pm = 100;
+    share                 = random_records / 4;
+    stream.start(env.cycle);
+    env.source.stream        = stream;
+    env.source.record_budget = random_records;
+    for (int quarter = 0; quarter < 4; quarter++) begin
+      while (env.source.busy() && stream.records < (quarter + 1) * share) begin
+        if (env.cycle >= env.sink.stall_until && rng.chance(20))
+          env.sink.stall(env.cycle + 1, rng.range(20, 300));
+        env.wait_cycles(16);
+      end
+      if (quarter < 3) env.write_ok(CF_ADDR_CTRL, values[quarter]);
+    end
+    env.wait_source();
+    env.source.stream = null;
+    env.source.push_idle();
+    env.drain();
+
+    if (env.ctrl_writes != 3) env.fail($sformatf("%0d CTRL writes taken, 3 expected", env.ctrl_writes));
     records_limit = 1;
   endtask
 
