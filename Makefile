@@ -27,6 +27,29 @@ BUILD_ENUM_small := BUILD_SMALL
 BUILD_BITS_large := 1'b0
 BUILD_BITS_small := 1'b1
 
+# Builds of the run tables of synth, pnr and equiv-synth, each with its file
+# list and block. A unit of the EOC without a build parameter runs as build
+# any, and the cluster finder, which has no builds, as build cf. Build
+# cf_layout adds the layout units of the cluster finder in syn/pnr.
+RUN_LIST_large     := $(RTL_LIST_large)
+RUN_LIST_small     := $(RTL_LIST_small)
+RUN_LIST_any       := $(RTL_LIST_large)
+RUN_LIST_cf        := $(CF_LIST)
+RUN_LIST_cf_layout := syn/pnr/dmp_cf_table_walk.f
+RUN_BLOCK_large     := eoc
+RUN_BLOCK_small     := eoc
+RUN_BLOCK_any       := eoc
+RUN_BLOCK_cf        := cf
+RUN_BLOCK_cf_layout := cf
+
+# BLOCKS picks the blocks of synth, pnr, equiv-synth and gatelevel, for
+# example BLOCKS=cf.
+BLOCKS ?= eoc cf
+
+table_field = $(word $(3),$(subst :, ,$(filter $(2):%,$(1))))
+table_runs  = $(foreach entry,$(1),$(if $(filter $(RUN_BLOCK_$(word 3,$(subst :, ,$(entry)))),$(BLOCKS)),$(word 1,$(subst :, ,$(entry)))))
+run_enum    = $(or $(BUILD_ENUM_$(1)),-)
+
 list_files    = $(shell sed -e 's@//.*@@' -e 's/\#.*//' $(1))
 MACRO_MODELS := $(call list_files,$(MODEL_LIST))
 
@@ -179,8 +202,10 @@ elab: filelists
 # -----------------------------------------------------------------------------
 # Each run lays out one unit of one build from the same config and SDC, as
 # name:top:build. Units without a build parameter are the same in both
-# builds and run once (build any). A run fails on a missing report or a miss
-# of any figure, and the summary prints every run. Not part of ci.
+# builds and run once (build any). The cluster finder synthesizes past the
+# cell limit of one run, so it is laid out unit by unit too, with its table
+# and walk as one unit. A run fails on a missing report or a miss of any
+# figure, and the summary prints every run. Not part of ci.
 PNR_DIR    := $(BUILD_DIR)/pnr
 PNR_CONFIG := syn/pnr/config.mk
 PNR_TABLE  := regfile:dmp_regfile:large \
@@ -199,14 +224,18 @@ PNR_TABLE  := regfile:dmp_regfile:large \
               timebase:dmp_timebase:large \
               timebase_small:dmp_timebase:small \
               xing_table:dmp_slot_store:large \
-              xing_table_small:dmp_slot_store:small
-PNR_RUNS   ?= $(foreach entry,$(PNR_TABLE),$(word 1,$(subst :, ,$(entry))))
+              xing_table_small:dmp_slot_store:small \
+              cf_input:dmp_cf_input:cf \
+              cf_table_walk:dmp_cf_table_walk:cf_layout \
+              cf_encode:dmp_cf_encode:cf \
+              cf_output:dmp_cf_output:cf \
+              cf_regfile:dmp_cf_regfile:cf
+PNR_RUNS   ?= $(call table_runs,$(PNR_TABLE))
 
-pnr_field   = $(word $(2),$(subst :, ,$(filter $(1):%,$(PNR_TABLE))))
-pnr_top     = $(call pnr_field,$(1),2)
-pnr_build   = $(call pnr_field,$(1),3)
-pnr_enum    = $(if $(filter any,$(call pnr_build,$(1))),-,$(BUILD_ENUM_$(call pnr_build,$(1))))
-pnr_list    = $(RTL_LIST_$(if $(filter any,$(call pnr_build,$(1))),large,$(call pnr_build,$(1))))
+pnr_top     = $(call table_field,$(PNR_TABLE),$(1),2)
+pnr_build   = $(call table_field,$(PNR_TABLE),$(1),3)
+pnr_enum    = $(call run_enum,$(call pnr_build,$(1)))
+pnr_list    = $(RUN_LIST_$(call pnr_build,$(1)))
 
 include tools/pnr.mk
 
@@ -238,10 +267,10 @@ $(addprefix pnr-,$(PNR_RUNS)): pnr-%:
 # -----------------------------------------------------------------------------
 # Each routed netlist of the layout is proved equal to the RTL of its unit,
 # with the macros compared at their pins. The runs are those in the layout
-# folder, or PNR_RUNS. A missing netlist, a difference, no answer or a
-# time-out fails the run. Not part of ci.
+# folder of the blocks in BLOCKS, or PNR_RUNS. A missing netlist, a
+# difference, no answer or a time-out fails the run. Not part of ci.
 EQ_DIR      := $(BUILD_DIR)/equiv
-EQ_RUNS     := $(if $(filter command line environment,$(origin PNR_RUNS)),$(PNR_RUNS),$(notdir $(patsubst %/synth,%,$(wildcard $(PNR_DIR)/*/synth))))
+EQ_RUNS     := $(if $(filter command line environment,$(origin PNR_RUNS)),$(PNR_RUNS),$(filter $(PNR_RUNS),$(notdir $(patsubst %/synth,%,$(wildcard $(PNR_DIR)/*/synth)))))
 eq_routed    = $(PNR_DIR)/$(1)/flow/results/asap7/*/*/6_final.v
 
 include tools/equiv.mk
@@ -255,29 +284,39 @@ equiv: filelists
 # -----------------------------------------------------------------------------
 # Gate level
 # -----------------------------------------------------------------------------
-# The synthesized large build runs top-level tests in the simulator of
-# record, from unknown register values, with the platform's cell models and
-# the macro models. The netlist of make synth is reused while it is newer
-# than the RTL. The target is not part of CI.
+# The synthesized large build of the EOC and the synthesized cluster finder
+# run top-level tests in the simulator of record, from unknown register
+# values, with the platform's cell models and the macro models. BLOCKS picks
+# the blocks and ONLY the tests. The netlist of make synth is reused while it
+# is newer than the RTL. The target is not part of CI.
 .PHONY: gatelevel
 
 include tools/gatelevel.mk
 
-gatelevel: filelists $(GL_NETLIST)
+gatelevel: filelists $(GL_NETLISTS)
 	$(gatelevel_run)
 
 # -----------------------------------------------------------------------------
 # Synthesis
 # -----------------------------------------------------------------------------
+# Each run synthesizes one block at one build, as name:top:build in the
+# builds of the layout table. SYNTH_RUNS picks runs by name.
+SYNTH_TABLE := large:$(TOP):large small:$(TOP):small cf:$(CF_TOP):cf
+SYNTH_RUNS  ?= $(call table_runs,$(SYNTH_TABLE))
+
+synth_top   = $(call table_field,$(SYNTH_TABLE),$(1),2)
+synth_build = $(call table_field,$(SYNTH_TABLE),$(1),3)
+
 synth: filelists
-	@set -e; $(foreach build,$(BUILDS), \
-	  mkdir -p $(BUILD_DIR)/synth/$(build); \
-	  echo "synth $(build)"; \
-	  if ! $(call synth_run,$(build),$(BUILD_DIR)/synth/$(build)); then \
-	    tail -20 $(BUILD_DIR)/synth/$(build)/synth.log; exit 1; \
+	@set -e; $(foreach run,$(SYNTH_RUNS), \
+	  test -n "$(call synth_top,$(run))" || { echo "synth: no run named $(run)"; exit 1; }; \
+	  mkdir -p $(BUILD_DIR)/synth/$(run); \
+	  echo "synth $(run)"; \
+	  if ! $(call synth_run,$(call synth_top,$(run)),$(call run_enum,$(call synth_build,$(run))),$(RUN_LIST_$(call synth_build,$(run))),$(BUILD_DIR)/synth/$(run)); then \
+	    tail -20 $(BUILD_DIR)/synth/$(run)/synth.log; exit 1; \
 	  fi; \
-	  $(call synth_summary,$(BUILD_DIR)/synth/$(build)); \
-	  cat $(BUILD_DIR)/synth/$(build)/summary.txt;)
+	  $(call synth_summary,$(BUILD_DIR)/synth/$(run)); \
+	  cat $(BUILD_DIR)/synth/$(run)/summary.txt;)
 
 clean:
 	rm -rf $(BUILD_DIR)
