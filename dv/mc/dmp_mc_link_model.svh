@@ -1,0 +1,340 @@
+// =============================================================================
+// dmp_mc_link_model.svh : sender state, link counters and STATUS
+// =============================================================================
+
+// The sender's state is rebuilt from the frames offered at the uplink and the
+// return words at i_ret. The datasheet fixes no cycle for the sender's own
+// steps, so every count is kept as a range: lo holds what surely happened and
+// hi what may have. A count is exact where the two meet.
+class dmp_mc_link_model;
+  typedef enum {
+    PHASE_QUIET,
+    PHASE_AWAIT,
+    PHASE_UP
+  } phase_e;
+
+  // latest cycle, after a return word at the port, of the sender's step
+  localparam int STEP_LATENCY  = 8;
+  // earliest cycle, before a frame is offered, from which it may count as sent
+  localparam int OFFER_LEAD    = 16;
+
+  dmp_mc_link_settings settings;
+
+  phase_e phase = PHASE_QUIET;
+  int     released;
+  int     next_new = 1;
+  bit     replaying;
+  bit     quiet_restart_ack;
+
+  // replay timer, started between early and late
+  bit     timer_running;
+  longint timer_early;
+  longint timer_late;
+  bit     timeout_maybe;
+
+  // rewinds in a row without a release
+  longint rewinds_lo;
+  longint rewinds_hi;
+
+  // counters and STATUS bits
+  longint count_lo[LINK_COUNTERS-1];
+  longint count_hi[LINK_COUNTERS-1];
+  bit     fail_lo;
+  bit     fail_hi;
+  bit     up_lo;
+  bit     up_hi;
+  string  unsure[$];
+
+  // cover points
+  longint cover_nak_in_replay;
+  longint cover_ack_in_replay;
+  longint cover_timeout_rewind;
+  longint cover_restart_repeat;
+  longint cover_window_full;
+  longint cover_link_fail;
+  longint cover_return_ignored;
+  longint cover_return_bad;
+  int     errors;
+
+  function new(dmp_mc_link_settings settings);
+    this.settings = settings;
+    reset();
+  endfunction
+
+  function void fail(longint cycle, string msg);
+    errors++;
+    if (errors <= 20) $display("ERROR link model: cycle %0d: %s", cycle, msg);
+  endfunction
+
+  function void maybe(string what);
+    if (unsure.size() < 1000) unsure.push_back(what);
+  endfunction
+
+  function void count(int field, bit sure = 1'b1);
+    if (sure) count_lo[field]++;
+    count_hi[field]++;
+  endfunction
+
+  function void reset();
+    phase             = PHASE_QUIET;
+    released          = 0;
+    next_new          = 1;
+    replaying         = 1'b0;
+    quiet_restart_ack = 1'b0;
+    timer_running     = 1'b0;
+    timeout_maybe     = 1'b0;
+    rewinds_lo        = 0;
+    rewinds_hi        = 0;
+    fail_lo           = 1'b0;
+    fail_hi           = 1'b0;
+    up_lo             = 1'b0;
+    up_hi             = 1'b0;
+    foreach (count_lo[f]) begin
+      count_lo[f] = 0;
+      count_hi[f] = 0;
+    end
+    unsure.delete();
+  endfunction
+
+  function int unacked();
+    return seq_distance(released, next_new) - 1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Frames at the uplink
+  // ---------------------------------------------------------------------------
+  function int header_offered(longint cycle, bit [31:0] header);
+    int seq;
+    seq = int'(header[7:0]);
+
+    if (header[27]) begin
+      if (phase == PHASE_UP) begin
+        fail(cycle, "RESTART frame after its acknowledgement was taken");
+      end else if (phase == PHASE_AWAIT) begin
+        count(LCNT_REPLAYS);
+        count(LCNT_TIMEOUTS);
+        cover_restart_repeat++;
+      end
+      if (!quiet_restart_ack) phase = PHASE_AWAIT;
+      return FRAME_RESTART;
+    end
+
+    if (phase != PHASE_UP) begin
+      if (quiet_restart_ack) begin
+        go_up();
+      end else begin
+        fail(cycle, $sformatf("data frame SEQ %0d before a RESTART acknowledgement", seq));
+        return FRAME_WRONG;
+      end
+    end
+
+    if (seq == next_new) begin
+      if (unacked() == 0) start_timer(cycle - OFFER_LEAD, cycle);
+      next_new = seq_add(next_new, 1);
+      count(LCNT_FRAMES);
+      replaying = 1'b0;
+      if (unacked() > settings.window_bound)
+        fail(cycle, $sformatf("data frame SEQ %0d makes %0d frames unacknowledged, LINK_WINDOW %0d",
+                              seq, unacked(), settings.link_window));
+      if (unacked() == settings.link_window) cover_window_full++;
+      return FRAME_NEW;
+    end
+    if (seq_distance(seq, next_new) >= 1 && seq_distance(seq, next_new) < LINK_SLOTS) begin
+      count(LCNT_REPLAYS);
+      replaying = seq_add(seq, 1) != next_new;
+      return FRAME_REPLAY;
+    end
+    fail(cycle, $sformatf("data frame SEQ %0d, neither new (%0d) nor among the last 63", seq, next_new));
+    return FRAME_WRONG;
+  endfunction
+
+  function void frame_done(longint cycle, dmp_mc_link_frame frame);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Return words at i_ret
+  // ---------------------------------------------------------------------------
+  function void go_up();
+    phase             = PHASE_UP;
+    quiet_restart_ack = 1'b0;
+    released          = 0;
+    next_new          = 1;
+    timer_running     = 1'b0;
+    rewinds_lo        = 0;
+    rewinds_hi        = 0;
+  endfunction
+
+  function void ignored(bit sure = 1'b1);
+    count(LCNT_IGNORED, sure);
+    cover_return_ignored++;
+  endfunction
+
+  function void return_word(longint cycle, bit [31:0] word, bit error);
+    int seq;
+    int distance;
+    int outstanding;
+
+    if (error || !return_crc_good(word)) begin
+      count(LCNT_BAD_RETURNS);
+      cover_return_bad++;
+      return;
+    end
+    seq = int'(word[15:8]);
+    if (word[29:16] != 0) maybe($sformatf("cycle %0d: return word %08h with reserved bits set", cycle, word));
+
+    case (phase)
+      PHASE_QUIET: begin
+        // The datasheet leaves open whether the quiet time awaits the RESTART
+        // acknowledgement already.
+        ignored(1'b0);
+        maybe($sformatf("cycle %0d: %s in the quiet time", cycle, return_text(word)));
+        if (word[31:30] == RET_TYPE_RESTART) begin
+          quiet_restart_ack = 1'b1;
+          up_hi             = 1'b1;
+        end
+        return;
+      end
+      PHASE_AWAIT: begin
+        if (word[31:30] == RET_TYPE_RESTART) begin
+          go_up();
+          up_lo = 1'b1;
+          up_hi = 1'b1;
+        end else begin
+          ignored();
+        end
+        return;
+      end
+      default: ;
+    endcase
+
+    distance    = seq_distance(released, seq);
+    outstanding = seq_distance(released, next_new);
+    case (word[31:30])
+      RET_TYPE_ACK: begin
+        if (distance >= 1 && distance < outstanding) begin
+          if (replaying) cover_ack_in_replay++;
+          released = seq;
+          release_frames(cycle);
+        end else begin
+          ignored();
+        end
+      end
+      RET_TYPE_NAK: begin
+        if (distance >= 1 && distance <= outstanding) begin
+          count(LCNT_NAKS);
+          if (replaying) cover_nak_in_replay++;
+          if (distance > 1) begin
+            released = seq_add(seq, -1);
+            release_frames(cycle);
+          end else if (timer_running) begin
+            // whether a rewind without a release restarts the timer is open
+            timer_late = cycle + STEP_LATENCY;
+            maybe($sformatf("cycle %0d: NAK(%0d) rewinds without a release", cycle, seq));
+          end
+          rewinds_hi++;
+          fail_check(cycle);
+        end else begin
+          ignored();
+        end
+      end
+      RET_TYPE_RESTART: begin
+        ignored(1'b0);
+        maybe($sformatf("cycle %0d: RESTART acknowledgement after the link came up", cycle));
+      end
+      default: ignored();
+    endcase
+  endfunction
+
+  function void release_frames(longint cycle);
+    rewinds_lo    = 0;
+    rewinds_hi    = 0;
+    timeout_maybe = 1'b0;
+    if (unacked() > 0) start_timer(cycle, cycle + STEP_LATENCY);
+    else timer_running = 1'b0;
+  endfunction
+
+  function void start_timer(longint early, longint late);
+    timer_running = 1'b1;
+    timer_early   = early;
+    timer_late    = late;
+    timeout_maybe = 1'b0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Per cycle, after the return word
+  // ---------------------------------------------------------------------------
+  function void tick(longint cycle);
+    if (phase != PHASE_UP || !timer_running) return;
+    if (!timeout_maybe && cycle >= timer_early + settings.replay_timeout) begin
+      timeout_maybe = 1'b1;
+      count_hi[LCNT_TIMEOUTS]++;
+      rewinds_hi++;
+      fail_check(cycle);
+    end
+    if (cycle >= timer_late + settings.replay_timeout) begin
+      count_lo[LCNT_TIMEOUTS]++;
+      rewinds_lo++;
+      cover_timeout_rewind++;
+      timer_early  += settings.replay_timeout;
+      timer_late   += settings.replay_timeout + 2;
+      timeout_maybe = 1'b0;
+      fail_check(cycle);
+    end
+  endfunction
+
+  function void fail_check(longint cycle);
+    if (rewinds_lo == settings.replay_limit && !fail_lo) begin
+      fail_lo = 1'b1;
+      cover_link_fail++;
+    end
+    if (rewinds_hi >= settings.replay_limit) fail_hi = 1'b1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Register writes, in force from the next cycle
+  // ---------------------------------------------------------------------------
+  function void written(int unsigned addr, int unsigned data);
+    if (addr == LINK_ADDR_STATUS && data[0]) begin
+      fail_lo = 1'b0;
+      fail_hi = rewinds_hi > settings.replay_limit;
+    end
+    if (addr >= LINK_ADDR_COUNT && addr < LINK_ADDR_COUNT + 4 * (LINK_COUNTERS - 1)) begin
+      count_lo[(addr - LINK_ADDR_COUNT) / 4] = 0;
+      count_hi[(addr - LINK_ADDR_COUNT) / 4] = 0;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Checks of values read over APB
+  // ---------------------------------------------------------------------------
+  // Returns 1 where the value lies outside what the model allows.
+  function bit counter_wrong(int field, longint value);
+    return value < count_lo[field] || value > count_hi[field];
+  endfunction
+
+  function bit status_wrong(int unsigned value);
+    bit fail_bit;
+    bit up_bit;
+    fail_bit = value[0];
+    up_bit   = value[1];
+    if (fail_bit < fail_lo || fail_bit > fail_hi) return 1'b1;
+    if (up_bit < up_lo || up_bit > up_hi) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function string range_text(int field);
+    if (count_lo[field] == count_hi[field]) return $sformatf("%0d", count_lo[field]);
+    return $sformatf("%0d to %0d", count_lo[field], count_hi[field]);
+  endfunction
+
+  function void report(string name);
+    string text;
+    text = "";
+    for (int f = 0; f < LINK_COUNTERS - 1; f++)
+      text = {text, $sformatf(" %s %s", link_counter_name(f), range_text(f))};
+    $display("%s model:%s, LINK_FAIL %0d..%0d, LINK_UP %0d..%0d, unacknowledged %0d", name, text,
+             fail_lo, fail_hi, up_lo, up_hi, unacked());
+    foreach (unsure[i]) if (i < 5) $display("%s model: unsure %s", name, unsure[i]);
+    if (unsure.size() > 5) $display("%s model: %0d more unsure steps", name, unsure.size() - 5);
+  endfunction
+endclass
