@@ -4,6 +4,8 @@
 rtl/dmp_mc_pkg.sv
 rtl/dmp_ram_sp.sv
 rtl/dmp_fifo.sv
+rtl/dmp_mc_rx.sv
+rtl/dmp_mc_chip_buffer.sv
 rtl/dmp_mc_trigger.sv
 rtl/dmp_mc_merge.sv
 rtl/dmp_concentrator.sv

@@ -76,15 +76,11 @@ module dmp_concentrator
   // Chip receivers and buffers
   // ---------------------------------------------------------------------------
   for (genvar chip = 0; chip < NUM_CHIPS; chip++) begin : g_chip
-    logic      buf_write;
-    word_t     buf_write_data;
-    logic      buf_rewrite;
-    buf_addr_t buf_rewrite_addr;
-    word_t     buf_rewrite_data;
-    logic      buf_mark;
-    logic      buf_rewind;
-    buf_addr_t buf_write_addr;
-    buf_len_t  buf_free;
+    logic                buf_write;
+    buf_addr_t           buf_write_addr;
+    word_t               buf_write_data;
+    logic [BUF_ADDR_W:0] buf_limit;
+    logic [BUF_ADDR_W:0] buf_read_ptr;
 
     dmp_mc_rx u_rx (
         .i_clk           (i_clk),
@@ -99,14 +95,10 @@ module dmp_concentrator
         .i_idle_close    (intake_cfg.idle_close),
         .i_flush         (chip_flush[chip]),
         .o_buf_write     (buf_write),
+        .o_buf_write_addr(buf_write_addr),
         .o_buf_write_data(buf_write_data),
-        .o_buf_rewrite   (buf_rewrite),
-        .o_buf_rewrite_addr(buf_rewrite_addr),
-        .o_buf_rewrite_data(buf_rewrite_data),
-        .o_buf_mark      (buf_mark),
-        .o_buf_rewind    (buf_rewind),
-        .i_buf_write_addr(buf_write_addr),
-        .i_buf_free      (buf_free),
+        .o_buf_limit     (buf_limit),
+        .i_buf_read_ptr  (buf_read_ptr),
         .o_desc_valid    (desc_valid[chip]),
         .o_desc          (desc_head[chip]),
         .i_desc_pop      (desc_pop[chip]),
@@ -118,14 +110,10 @@ module dmp_concentrator
         .i_rst_n         (i_rst_n),
         .i_flush         (chip_flush[chip]),
         .i_write         (buf_write),
+        .i_write_addr    (buf_write_addr),
         .i_write_data    (buf_write_data),
-        .i_rewrite       (buf_rewrite),
-        .i_rewrite_addr  (buf_rewrite_addr),
-        .i_rewrite_data  (buf_rewrite_data),
-        .i_mark          (buf_mark),
-        .i_rewind        (buf_rewind),
-        .o_write_addr    (buf_write_addr),
-        .o_free          (buf_free),
+        .i_limit         (buf_limit),
+        .o_read_ptr      (buf_read_ptr),
         .i_read          (read_request[chip]),
         .o_read_ready    (read_ready[chip]),
         .o_read_valid    (read_valid[chip]),
