@@ -60,6 +60,11 @@ idle words fill every cycle with nothing else to send. ``o_valid`` and
 ``o_ready`` are gated by ``i_rst_n`` without a register, so they are already
 low in the first cycle of a reset.
 
+``o_data`` and ``o_kind`` come from a register, and a spare register behind
+it takes the one word that the block offers in a cycle in which the output
+stalls. ``i_ready`` therefore reaches register enables only. While the output
+is stalled the block holds at most one word besides the one shown.
+
 The input holds up to two words that have transferred but not yet entered
 the table or the header queue. ``o_ready`` is low while it holds two. A
 record waits there while no bank can take it (section 6.1), and a header
@@ -283,6 +288,11 @@ cycle. The walk picks each piece by priority over the stored vectors, so the
 cost of a load is one cycle per entry, and in steady state there is no idle
 cycle between pieces or between loads.
 
+With back-to-back crossings of Poisson size (mean 8 records), one header each
+and the output ready low on 10% of cycles, the input took 471.0 M words/s
+(0.9813 words per cycle) against the 360 M words/s of the EOC's rated stream,
+measured by ``make test`` (cf_target_drain).
+
 6.2 Header queue
 ----------------
 
@@ -291,13 +301,42 @@ it. A header leaves once every load closed before it has left. A header
 waits at the input while the queue is full, and its load is closed even so.
 Idle input words take no queue entry.
 
+Loads are numbered as their closing words transfer at the input port, and a
+header's tag is the number of loads closed up to and including its own,
+modulo 64. A header is due when the count of loads whose last word has
+entered the output buffer equals its tag. A load that is closed but not yet
+counted keeps at least one record in one of the places below, each of which
+holds records of one load only.
+
+.. table:: Places that hold a closed load
+
+   =============================== ========
+   Place                           At most
+   =============================== ========
+   input buffer                    2
+   banks                           3
+   encoder record queue            16
+   encoder output register         1
+   total                           22
+   =============================== ========
+
+At most 22 loads are therefore in flight behind any queued header, and a tag
+never leads the count by more than 22. That is under half the range of the
+tag, so the equality test is unambiguous. The header queue holds no records,
+so its depth does not enter the bound. The tag width (``LOAD_SEQ_W`` in the
+package) is derived from these depths as the smallest width whose half range
+exceeds the total, so it grows with them.
+
 6.3 Latency
 -----------
 
 The walk hands the first entry of a load to the encoder at most 6 cycles
 after the later of two events: the transfer of the load's closing word at
 the input port, and the handover of the last entry of the load before it.
-This holds while the encoder takes every entry offered.
+This holds while the encoder takes every entry offered. The unit test of the
+table and walk measured at most 3 cycles after a closing header or idle word
+and 4 after a 32nd record, counted from the input port (``make test``,
+cf_table_s1 and cf_table_s2).
 
 The encoder keeps two frames. A piece of *R* records and *W* words occupies
 its frame for *R* + min(*W*, *R* + 1) cycles, so single-record pieces of one
@@ -382,7 +421,7 @@ After every input word has left, and with no word offered, STATUS reads 0.
 While ``i_rst_n`` is low no port accepts a transfer: ``o_ready``,
 ``o_valid``, ``o_pready`` and ``o_pslverr`` are low, and the stream and APB
 inputs are ignored. Reset empties the input, the banks, the encoder, the
-header queue and the output register, returns CTRL to its reset value and
+header queue and the output buffer, returns CTRL to its reset value and
 clears the counters. A word offered in the first cycle after reset is taken
 if ``o_ready`` is high, and it opens a new segment.
 

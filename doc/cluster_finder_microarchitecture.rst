@@ -33,7 +33,7 @@ The units and their files are listed below.
    table              dmp_cf_table.sv        three banks, compare on write, membership merge
    walk               dmp_cf_walk.sv         item and piece pick, handover one record a cycle
    encode             dmp_cf_encode.sv       two frames, word generation, fallback, queues
-   output             dmp_cf_output.sv       header queue, item order, output register
+   output             dmp_cf_output.sv       header queue, item order, output buffer
    regfile            dmp_cf_regfile.sv      APB slave, CTRL, STATUS, counters
    ================== ====================== ===================================================
 
@@ -53,7 +53,9 @@ word behind an open load is marked as closing it. A closing word pulses
 ``o_close`` in its first cycle at the head, whatever the state of the header
 queue, and a header then waits at the head for queue room. Each header
 carries its tag, the number of loads closed at the port up to and including
-the one it closes, modulo 64.
+the one it closes, modulo 64. The width of 6 bits is derived in the package
+from the input, bank and encoder depths, as the datasheet's header queue
+section explains.
 
 3. Table
 ========
@@ -91,7 +93,9 @@ third closed load behind the two that the table shows costs no bubble.
 
 A load closed by ``i_close`` in cycle *T* offers its first record in *T* + 2,
 and one closed by its 32nd record written in *T* offers it in *T* + 3. From
-the input port that is 3 and 4 cycles, against 6 in the datasheet.
+the input port that is 3 and 4 cycles, against 6 in the datasheet, as
+measured by ``make test`` (cf_table_s1 and cf_table_s2, which print the worst
+case of each kind of close).
 
 5. Encoder
 ==========
@@ -118,12 +122,22 @@ still queued, so only the record queue has flow control.
 6. Output
 =========
 
-Headers wait in a 16-entry FIFO of {tag, word}. A count of finished loads
-steps when a word marked as the end of its load enters the output register,
-and the head header is due when the count equals its tag. Whenever the
-output register is free, it takes the due header first, then an encoder
-word, then an idle word. The encoder's ready follows ``i_ready`` without a
-register.
+Headers wait in a FIFO of {tag, word}, ``HDR_QUEUE_DEPTH`` entries deep (16
+from the package, a parameter so that a proof can shrink it). A count of
+finished loads steps when a word marked as the end of its load enters the
+output buffer, and the head header is due when the count equals its tag.
+
+The output buffer is a port register with a spare register behind it. The
+buffer takes a word in every cycle in which the spare is empty, the due
+header first, then an encoder word. The port register loads the spare if it
+holds a word, else the word taken in that cycle, else an idle word, whenever
+it is empty or its word transfers. A word taken while the port stalls goes to
+the spare. The encoder's ready and the header pop therefore come from flops,
+and ``i_ready`` drives only the enables of the port register and the spare's
+valid flag, besides the output counter events. One word per cycle passes in
+steady state. After a stall the spare drains first, and the encoder waits
+one cycle. The drain rate of cf_target_drain is 471.0 M words/s with the
+buffer, measured by ``make test``.
 
 7. Register File
 ================

@@ -384,6 +384,8 @@ module tb_cf_table;
   int     records_done = 0;
   int     pieces_seen = 0;
   int     worst_close_latency = 0;
+  int     worst_latency_closed = 0;
+  int     worst_latency_cut = 0;
   int     steady_handovers = 0;
   int     full_cycles = 0;
   int     stalled_writes = 0;
@@ -508,6 +510,12 @@ module tb_cf_table;
                      ));
               if (cycle_count - ld.close_cycle > worst_close_latency && last_handover + 1 < cycle_count)
                 worst_close_latency = cycle_count - ld.close_cycle;
+              if (last_handover + 1 < cycle_count) begin
+                if (ld.by_close && cycle_count - ld.close_cycle > worst_latency_closed)
+                  worst_latency_closed = cycle_count - ld.close_cycle;
+                if (!ld.by_close && cycle_count - ld.close_cycle > worst_latency_cut)
+                  worst_latency_cut = cycle_count - ld.close_cycle;
+              end
               if (last_handover >= 0 && cycle_count == last_handover + 1 &&
                   ld.close_cycle + CLOSE_LATENCY < cycle_count)
                 steady_handovers++;
@@ -701,6 +709,8 @@ module tb_cf_table;
              stalled_writes, resets);
     $display("worst close to first record %0d cycles, %0d loads right after the previous one",
              worst_close_latency, steady_handovers);
+    $display("worst close to first record %0d cycles after a close, %0d after a 32nd record",
+             worst_latency_closed, worst_latency_cut);
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
