@@ -684,3 +684,29 @@ listed below.
                                         0 pixel mismatches, 0.7915 data words per
                                         record
    ============ ======================= ============================================
+
+7.5 Cover Points
+----------------
+
+The cluster finder's runs print the cover points below as ``cover:`` lines,
+and the coverage run checks them with those of section 4. The bank and
+header queue points are counted by a checker bound into the RTL top level
+(``dv/cf/dmp_cf_cover.sv``), the others by the environment.
+
+.. table:: Cluster finder cover points
+
+   ====================== ===================================================== ==========
+   Cover point            Counted when                                          Test
+   ====================== ===================================================== ==========
+   cf_bank_full           a bank is written with the 32nd record of a load      cf_loads
+   cf_banks_all_busy      a cycle with all three banks filling, waiting or      cf_loads
+                          draining
+   cf_header_queue_full   a cycle with 16 headers in the header queue           cf_headers
+   cf_fallback_piece      a piece falls back to its records                     cf_fallback
+   cf_repeated_group      an entry repeats the group of an earlier entry        cf_repeats
+   cf_frame_overflow      a cluster reaches past the frame of its first piece   cf_long
+                          and leaves in two or more pieces
+   cf_open_at_ctrl_answer a load's first record transfers in the cycle in       cf_ctrl
+                          which a CTRL write is answered
+   cf_reset_in_load       a reset starts while a load is open at the input      cf_reset
+   ====================== ===================================================== ==========

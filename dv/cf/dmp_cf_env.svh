@@ -19,6 +19,7 @@ class dmp_cf_env;
   bit     rst_n;
   longint cycle_out;
   longint resets;
+  longint resets_in_load;
 
   // CTRL in force, and a write answered in this cycle
   bit [31:0] ctrl_now = CF_CTRL_RESET;
@@ -95,6 +96,7 @@ class dmp_cf_env;
     if (!rst_n) begin
       if (cycle_out > 0 || cycle == 0) begin
         resets++;
+        if (model.load_open()) resets_in_load++;
         sb.reset();
       end
       cycle_out = 0;
@@ -325,6 +327,8 @@ class dmp_cf_env;
              opened_at_answer, opened_after_answer, writes_in_load);
     $display("cover: cf_counter_reads_checked %0d cf_counter_reads_unchecked %0d cf_clear_with_step %0d",
              counter_reads_checked, counter_reads_unchecked, clears_with_step);
+    $display("cover: cf_fallback_piece %0d cf_repeated_group %0d cf_frame_overflow %0d cf_reset_in_load %0d",
+             model.pieces_fallen_back, model.repeated_entries, model.split_clusters, resets_in_load);
     $display("env: spans checked %0d, dropped by reset %0d, resets %0d, CTRL writes %0d, APB reads %0d writes %0d refused %0d",
              sb.spans_checked, sb.spans_dropped, resets, ctrl_writes, apb.reads, apb.writes, apb.refused);
   endfunction

@@ -3,7 +3,8 @@
 # summary.py : merges coverage data and checks the coverage goals
 # =============================================================================
 """Merges the Verilator coverage data of a regression, applies the exclusions
-and reports line and branch coverage of the RTL and the test plan's cover points."""
+and reports line and branch coverage of the RTL per module, per block and in
+total, and the test plan's cover points."""
 
 import argparse
 import collections
@@ -19,6 +20,14 @@ POINT = re.compile(r"^C '(.*)' (\d+)$")
 COVER_LINE = re.compile(r"^cover:\s+(.*)$", re.MULTILINE)
 REGION = re.compile(r"^/(.*)/,/(.*)/$")
 KINDS = ("line", "branch")
+COVER_TABLE = re.compile(r"^\s*Cover point\s+Counted when.*?\n\s*=+[ =]*\n(.*?)\n\s*=+[ =]*\n",
+                         re.MULTILINE | re.DOTALL)
+
+# Blocks by module name, first match. Shared modules such as the FIFO count
+# with the EOC.
+BLOCKS = (("cluster finder", re.compile(r"^dmp_(cf_|cluster_finder)")),
+          ("concentrator", re.compile(r"^dmp_(mc_|concentrator)")),
+          ("EOC", re.compile(r"")))
 
 
 # -----------------------------------------------------------------------------
@@ -90,17 +99,26 @@ def source_lines(cache, path):
 
 
 def plan_cover_points(plan):
-    """First column of the cover point table of the test plan."""
+    """First column of every cover point table of the test plan, one per block."""
     with open(plan, encoding="utf-8") as handle:
         text = handle.read()
-    match = re.search(r"^\s*Cover point\s+Counted when.*?\n\s*=+[ =]*\n(.*?)\n\s*=+[ =]*\n",
-                      text, re.MULTILINE | re.DOTALL)
-    if not match:
+    tables = COVER_TABLE.findall(text)
+    if not tables:
         sys.exit(f"{plan}: no cover point table")
-    names = [row.split()[0] for row in match.group(1).splitlines() if row.strip()]
-    if not names:
-        sys.exit(f"{plan}: the cover point table is empty")
+    names = []
+    for body in tables:
+        # a row whose first column is blank continues the row above
+        lines = [row for row in body.splitlines() if row.strip()]
+        indent = len(lines[0]) - len(lines[0].lstrip()) if lines else 0
+        rows = [row.split()[0] for row in lines if not row[indent:indent + 1].isspace()]
+        if not rows:
+            sys.exit(f"{plan}: a cover point table is empty")
+        names += rows
     return names
+
+
+def block_of(module):
+    return next(name for name, pattern in BLOCKS if pattern.search(module))
 
 
 def read_cover_lines(log_dir):
@@ -202,6 +220,24 @@ def main():
         figure = percent(*total[kind][:2])
         if figure < args.goal:
             failures.append(f"{kind} coverage {figure:.1f}% is under {args.goal:.0f}%")
+
+    # Each block measured must meet the goal on its own too.
+    blocks = collections.defaultdict(lambda: {kind: [0, 0] for kind in KINDS})
+    for module, entry in tally.items():
+        for kind in KINDS:
+            for index in (0, 1):
+                blocks[block_of(module)][kind][index] += entry[kind][index]
+    print()
+    for name, _ in BLOCKS:
+        if name not in blocks:
+            continue
+        cells = [f"{blocks[name][kind][0]:>5}/{blocks[name][kind][1]:<5} "
+                 f"{percent(*blocks[name][kind]):5.1f}%" for kind in KINDS]
+        print(f"{name:<24} {cells[0]:>16} {cells[1]:>16}")
+        for kind in KINDS:
+            figure = percent(*blocks[name][kind])
+            if figure < args.goal:
+                failures.append(f"{name}: {kind} coverage {figure:.1f}% is under {args.goal:.0f}%")
 
     with open(os.path.join(args.out, "missed.txt"), "w", encoding="utf-8") as handle:
         handle.write("\n".join(missed) + "\n")
