@@ -58,7 +58,7 @@ include tools/tools.mk
 VERILATOR_LINT = verilator --lint-only -Wall dv/lint/waivers.vlt
 SLANG_LINT     = slang --quiet -Wextra -Werror -f dv/lint/slang.f
 
-.PHONY: all ci lint test elab synth mutants coverage formal filelists clean print-tools
+.PHONY: all ci lint test elab synth mutants coverage formal filelists clean print-tools model
 
 all: lint test elab
 
@@ -178,6 +178,15 @@ formal:
 	    > $(FORMAL_DIR)/$$job.log 2>&1 || status=1; \
 	  grep "DONE" $(FORMAL_DIR)/$$job.log || { tail -20 $(FORMAL_DIR)/$$job.log; status=1; }; \
 	done; exit $$status
+
+# -----------------------------------------------------------------------------
+# Protocol models
+# -----------------------------------------------------------------------------
+# The Murphi models of the uplink protocol are checked with rumur. An error, a
+# deadlock, a failed liveness property or a run past five minutes fails the
+# target. Not part of ci.
+model:
+	dv/model/run.sh -o $(BUILD_DIR)/model -t 300
 
 # -----------------------------------------------------------------------------
 # Structural check
