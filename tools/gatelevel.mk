@@ -13,7 +13,7 @@ GL_CELLS     := $(sort $(wildcard $(GL_CELL_DIR)/asap7sc7p5t_*_RVT_*.v)) $(GL_CE
 # Each block runs its own list with its own testbench files on the netlist of
 # one synth run, the large build for the EOC.
 GL_ALL_BLOCKS := eoc cf
-GL_BLOCKS     := $(filter $(GL_ALL_BLOCKS),$(BLOCKS))
+GL_BLOCKS     := $(filter $(GL_ALL_BLOCKS),$(SIGNOFF_BLOCKS))
 
 GL_TESTS_eoc  := dv/gl/tests.list
 GL_FILES_eoc  := dv/gl/gl.f
