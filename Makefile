@@ -42,12 +42,13 @@ RUN_BLOCK_any       := eoc
 RUN_BLOCK_cf        := cf
 RUN_BLOCK_cf_layout := cf
 
-# BLOCKS picks the blocks of synth, pnr, equiv-synth and gatelevel, for
-# example BLOCKS=cf.
-BLOCKS ?= eoc cf
+# SIGNOFF_BLOCKS picks the blocks of synth, pnr, equiv-synth and gatelevel,
+# for example SIGNOFF_BLOCKS=cf. The layout flow has a variable BLOCKS of its
+# own, which a command line passes on to it, so the name is not shortened.
+SIGNOFF_BLOCKS ?= eoc cf
 
 table_field = $(word $(3),$(subst :, ,$(filter $(2):%,$(1))))
-table_runs  = $(foreach entry,$(1),$(if $(filter $(RUN_BLOCK_$(word 3,$(subst :, ,$(entry)))),$(BLOCKS)),$(word 1,$(subst :, ,$(entry)))))
+table_runs  = $(foreach entry,$(1),$(if $(filter $(RUN_BLOCK_$(word 3,$(subst :, ,$(entry)))),$(SIGNOFF_BLOCKS)),$(word 1,$(subst :, ,$(entry)))))
 run_enum    = $(or $(BUILD_ENUM_$(1)),-)
 
 list_files    = $(shell sed -e 's@//.*@@' -e 's/\#.*//' $(1))
@@ -276,7 +277,7 @@ $(addprefix pnr-,$(PNR_RUNS)): pnr-%:
 # -----------------------------------------------------------------------------
 # Each routed netlist of the layout is proved equal to the RTL of its unit,
 # with the macros compared at their pins. The runs are those in the layout
-# folder of the blocks in BLOCKS, or PNR_RUNS. A missing netlist, a
+# folder of the blocks in SIGNOFF_BLOCKS, or PNR_RUNS. A missing netlist, a
 # difference, no answer or a time-out fails the run. Not part of ci.
 EQ_DIR      := $(BUILD_DIR)/equiv
 EQ_RUNS     := $(if $(filter command line environment,$(origin PNR_RUNS)),$(PNR_RUNS),$(filter $(PNR_RUNS),$(notdir $(patsubst %/synth,%,$(wildcard $(PNR_DIR)/*/synth)))))
@@ -295,9 +296,10 @@ equiv: filelists
 # -----------------------------------------------------------------------------
 # The synthesized large build of the EOC and the synthesized cluster finder
 # run top-level tests in the simulator of record, from unknown register
-# values, with the platform's cell models and the macro models. BLOCKS picks
-# the blocks and ONLY the tests. The netlist of make synth is reused while it
-# is newer than the RTL. The target is not part of CI.
+# values, with the platform's cell models and the macro models.
+# SIGNOFF_BLOCKS picks the blocks and ONLY the tests. The netlist of make
+# synth is reused while it is newer than the RTL. The target is not part of
+# CI.
 .PHONY: gatelevel
 
 include tools/gatelevel.mk
