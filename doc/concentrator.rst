@@ -464,24 +464,43 @@ unacknowledged. The sender handles return words as listed below.
    ACK(*s*), *s* among the unacknowledged frames frames up to *s* are released
    NAK(*s*), *s* among the unacknowledged frames frames before *s* are released; the frame on the
    or the next to send                           wire finishes, and sending rewinds to *s*
-   ACK or NAK outside that range, type 3, a bad  ignored and counted
-   CRC, or ``i_ret_error``
+   ACK or NAK outside that range, a RESTART      ignored and counted
+   acknowledgement once the link is up, type 3,
+   a bad CRC, or ``i_ret_error``
    no release for REPLAY_TIMEOUT cycles while    sending rewinds to the oldest unacknowledged
    frames are unacknowledged                     frame, counted as a timeout
    REPLAY_LIMIT rewinds in a row without a       STATUS.LINK_FAIL is set; retry goes on
    release
    ============================================= =================================================
 
+A frame is unacknowledged from the cycle in which the sender starts to read
+it for the first time until it is released. An ACK may release the frame
+being sent, or frames behind the send pointer during a replay. The frame on
+the wire then finishes, and sending goes on with the oldest frame still
+unacknowledged. The replay timer runs while frames are unacknowledged and
+restarts at every release and every rewind. A timeout, and a NAK that
+releases no frame, count as rewinds toward REPLAY_LIMIT, and any release
+clears the count.
+
 After reset the sender sends nothing for RESTART_QUIET cycles (register,
 which must exceed the round trip of the link), so that no frame or return
-word from before the reset is still in flight. It then sends a RESTART frame
-(SEQ 0, no payload) and sends it again every REPLAY_TIMEOUT cycles until a
-RESTART acknowledgement arrives. Every other return word meanwhile is
-ignored and counted. Data frames follow from SEQ 1 and never carry RESTART.
-A frame slot is written only after its previous frame is released, and never
-while the sender still reads it. Stale acknowledgements cannot be mistaken
-for new ones in steady state, because the return link keeps order, SEQ has
-256 values and at most 63 frames are outstanding.
+word from before the reset is still in flight. The round trip is taken from
+a RESTART frame leaving the uplink port to its acknowledgement arriving at
+the return port. ACK_DELAY need not be added, because the receiver drops a
+pending ACK at a RESTART frame, so a delayed ACK always arrives ahead of the
+acknowledgement and is ignored. Every return word in the quiet time is
+ignored and counted, a RESTART acknowledgement included. The sender then
+sends a RESTART frame (SEQ 0, no payload) and sends it again every
+REPLAY_TIMEOUT cycles until a RESTART acknowledgement arrives. Every other
+return word meanwhile is ignored and counted. Data frames follow from SEQ 1
+and never carry RESTART.
+
+A frame slot is written only after its previous frame is released and the
+sender has read that frame's last row. The header of a frame is kept in
+registers and written with its last row, and the sender reads no frame
+before its header is written. Stale acknowledgements cannot be mistaken for
+new ones in steady state, because the return link keeps order, SEQ has 256
+values and at most 63 frames are outstanding.
 
 6.4 Receiver at the DAQ
 -----------------------
@@ -495,13 +514,80 @@ the testbench).
   and once no frame has arrived for ACK_DELAY cycles after a delivery not yet
   acknowledged.
 * A good frame behind the expected SEQ (a frame sent again) is answered with
-  ACK(expected - 1) and not delivered.
+  ACK(expected - 1) and not delivered. A frame is behind when
+  (expected - SEQ) mod 256 is 1 to 128, and ahead when it is 129 to 255.
 * A corrupted frame, or one ahead of the expected SEQ, is discarded. The
-  first such frame after a delivery is answered with NAK(expected), and no
-  further NAK is returned until the expected frame arrives.
+  first such frame after reset, a delivery or a RESTART frame is answered
+  with NAK(expected), and no further NAK is returned until the expected frame
+  arrives.
 * A good RESTART frame is answered with a RESTART acknowledgement. The
-  expected SEQ becomes 1 and nothing is delivered, so a repeated RESTART is
-  harmless.
+  expected SEQ becomes 1, the NAK hold and any pending ACK are dropped, and
+  nothing is delivered, so a repeated RESTART is harmless.
+
+6.5 Protocol models
+-------------------
+
+The rules of sections 6.3 and 6.4 and the send pipeline were model-checked in
+Murphi before the RTL was written, and ``make model`` checks both models with
+rumur, outside CI. The message model holds the sender, the DAQ receiver, a
+forward channel that loses and corrupts frames and a return channel that
+loses words, at a window of 2 and a SEQ range of 4. It resets the sender with
+frames and return words of the old start still in flight, and takes the
+quiet time as a wait until both channels are empty. The pipeline model runs
+the framer, the replay buffer port and the send pipeline cycle by cycle, at 3
+slots of 2 rows of 2 words, with ACK, NAK and timeout in any cycle. Both check
+that every frame is delivered once, in order and with its own data, that no
+slot is written while unacknowledged or read, the window, and progress. The
+results are given below.
+
+.. table:: Protocol models, from make model
+
+   ================ ================================================ ========== ======
+   Model            Checks                                           States     Result
+   ================ ================================================ ========== ======
+   uplink_messages  delivery and order, stale words after reset,     670,924    pass
+                    window, progress once faults end
+   uplink_pipeline  slot ownership, words of each frame, header      129,107    pass
+                    after rows, window, stalls, progress
+   ================ ================================================ ========== ======
+
+The models found the cases below, and each rule above that they concern was
+set to match. Each case is also a directed test of the link.
+
+* Duplicate tail. With the last ACKs lost and no further traffic, the sender
+  replays frames that were already delivered. Only the ACK(expected - 1) for
+  a frame behind the expected SEQ releases them. Without it the link retries
+  for ever. ACK_DELAY is not needed for progress.
+* Stale RESTART acknowledgement. A RESTART sent again before a reset leaves a
+  second acknowledgement in flight. If the new RESTART is lost, that
+  acknowledgement completes the new handshake, and an ACK from before the
+  reset then meets the new frames. The quiet time must therefore cover the
+  round trip of a RESTART.
+* Behind and ahead. With a SEQ range equal to the window, a frame ahead was
+  taken as behind, and its ACK released a lost frame. The receiver splits the
+  256 values at 128, which keeps the two apart at any window up to 63.
+* RESTART acknowledgement once up. A repeated RESTART is answered twice, so
+  the second acknowledgement arrives in the data phase. It is ignored and
+  counted.
+* Pending ACK at a RESTART. A receiver that kept its pending ACK over a
+  RESTART returned ACK(0) after the acknowledgement. The sender ignores it,
+  but dropping it keeps every word of the old start ahead of the
+  acknowledgement.
+* Slot of a frame sent again. An ACK can release a frame whose later rows are
+  still to be read, and freeing the slot at the release let the framer
+  overwrite them. A slot is free only once its frame is released and its last
+  row has been read.
+* Next frame in the commit cycle. The framer may take the first word of its
+  next frame in the cycle in which it writes the header of the current one,
+  but only on the free check of the next slot.
+* Output bypass. Without passing the first word of a landing row straight to
+  the output, every row of a frame cost a cycle. With it, a frame goes out at
+  one word a cycle and misses a cycle only after a framer write took the
+  port. The sender never waits more than 3 cycles with work and room at the
+  output.
+* ACK during a replay. When an ACK releases frames behind the send pointer,
+  the pointer moves up to the oldest unacknowledged frame. Left behind, it
+  sent released frames again.
 
 7. Latency
 ==========
