@@ -35,6 +35,9 @@ localparam int          LINK_TIMEOUT_RESET   = 4096;
 localparam int          LINK_LIMIT_RESET     = 8;
 localparam int          LINK_QUIET_RESET     = 2048;
 
+// CTRL with ENABLE and every chip
+localparam int unsigned LINK_CTRL_RUN       = 'h0000_FF01;
+
 // STATUS fields
 localparam int unsigned LINK_STATUS_FAIL    = 'h1;
 localparam int unsigned LINK_STATUS_UP      = 'h2;
@@ -155,7 +158,8 @@ function automatic string return_text(bit [31:0] word);
     RET_TYPE_RESTART: name = "RESTART-ACK";
     default:          name = "type-3";
   endcase
-  return $sformatf("%s(%0d)%s", name, word[15:8], return_crc_good(word) ? "" : " bad CRC");
+  if (!return_crc_good(word)) name = {"bad ", name};
+  return $sformatf("%s(%0d)", name, word[15:8]);
 endfunction
 
 // -----------------------------------------------------------------------------

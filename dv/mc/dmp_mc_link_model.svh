@@ -17,6 +17,7 @@ class dmp_mc_link_model;
   localparam int STEP_LATENCY  = 8;
   // earliest cycle, before a frame is offered, from which it may count as sent
   localparam int OFFER_LEAD    = 16;
+  localparam longint LATER     = 64'h3FFF_FFFF_FFFF_FFFF;
 
   dmp_mc_link_settings settings;
 
@@ -31,6 +32,7 @@ class dmp_mc_link_model;
   longint timer_early;
   longint timer_late;
   bit     timeout_maybe;
+  bit     timer_on_done;
 
   // rewinds in a row without a release
   longint rewinds_lo;
@@ -83,6 +85,7 @@ class dmp_mc_link_model;
     quiet_restart_ack = 1'b0;
     timer_running     = 1'b0;
     timeout_maybe     = 1'b0;
+    timer_on_done     = 1'b0;
     rewinds_lo        = 0;
     rewinds_hi        = 0;
     fail_lo           = 1'b0;
@@ -129,7 +132,11 @@ class dmp_mc_link_model;
     end
 
     if (seq == next_new) begin
-      if (unacked() == 0) start_timer(cycle - OFFER_LEAD, cycle);
+      // the frame may count as sent from its offer or only once it is through
+      if (unacked() == 0) begin
+        start_timer(cycle - OFFER_LEAD, LATER);
+        timer_on_done = 1'b1;
+      end
       next_new = seq_add(next_new, 1);
       count(LCNT_FRAMES);
       replaying = 1'b0;
@@ -149,6 +156,8 @@ class dmp_mc_link_model;
   endfunction
 
   function void frame_done(longint cycle, dmp_mc_link_frame frame);
+    if (timer_on_done && timer_running) timer_late = cycle + STEP_LATENCY;
+    timer_on_done = 1'b0;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -254,6 +263,7 @@ class dmp_mc_link_model;
   endfunction
 
   function void start_timer(longint early, longint late);
+    timer_on_done = 1'b0;
     timer_running = 1'b1;
     timer_early   = early;
     timer_late    = late;
@@ -264,6 +274,8 @@ class dmp_mc_link_model;
   // Per cycle, after the return word
   // ---------------------------------------------------------------------------
   function void tick(longint cycle);
+    // a lower LINK_WINDOW binds once the frames above it are released
+    if (unacked() <= settings.link_window) settings.window_bound = settings.link_window;
     if (phase != PHASE_UP || !timer_running) return;
     if (!timeout_maybe && cycle >= timer_early + settings.replay_timeout) begin
       timeout_maybe = 1'b1;
