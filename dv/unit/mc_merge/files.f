@@ -1,0 +1,8 @@
+// =============================================================================
+// files.f : trigger queue and event merge unit testbench sources
+// =============================================================================
+rtl/dmp_mc_pkg.sv
+rtl/dmp_fifo.sv
+rtl/dmp_mc_trigger.sv
+rtl/dmp_mc_merge.sv
+dv/unit/mc_merge/tb_mc_merge.sv
