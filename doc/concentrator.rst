@@ -256,16 +256,17 @@ TRIG_LOST in the event of the next trigger that is accepted. Triggers while
 CTRL.ENABLE is low are ignored and not counted.
 
 Each accepted trigger gives exactly one event, and events leave in trigger
-order. An event is built once its last payload word has been passed to the
-framer. It then leaves the queue and its ID's mark is cleared.
+order. An event is built in the cycle after its last payload word is passed
+to the framer. It leaves the queue at the end of that cycle, and its ID's
+mark is clear from the next cycle on.
 
 4.2 Deadline
 ------------
 
 The deadline of a trigger accepted in cycle *t* passes in cycle
-*t* + EVENT_TIMEOUT (register, in cycles, default 3,840 or 8 us). It is
-kept per queued trigger and is exact to the cycle, however long the event
-waits behind a stalled uplink.
+*t* + EVENT_TIMEOUT (register, in cycles, default 3,840 or 8 us), with the
+EVENT_TIMEOUT in force in cycle *t*. It is kept per queued trigger and is
+exact to the cycle, however long the event waits behind a stalled uplink.
 
 4.3 Classification
 ------------------
@@ -349,7 +350,9 @@ event is an event header, then one block per enabled chip in chip order.
    31:28   MARKER     0xE
    27:20   TRIG_ID    trigger ID *T*
    19      TRIG_LOST  a trigger was lost before this one was accepted
-   18:11   EMPTY      bit c set when chip c's block is empty
+   18:11   EMPTY      bit c set when chip c's block holds no fragment
+                      (MISSING, LINK, LATE or a drop entry); 0 for a
+                      type-3 block and for a disabled chip
    10:4    reserved   0
    3:0     BLOCKS     number of chip blocks, 0 to 8
    ======= ========== ================================================
@@ -596,6 +599,30 @@ A fragment's descriptor is visible to the merge at most 4 cycles after the
 cycle in which the word or condition that closes it is seen at the chip port
 (the next header, the last idle word of IDLE_CLOSE, the type-3 header, or
 ``i_chip_locked`` low). The other latencies of the block are given below.
+
+The merge examines every enabled chip in each cycle from the cycle after an
+event starts until the chip is decided. A decision in a cycle uses the
+descriptor at the head of the chip's queue, ``i_chip_locked`` and the
+deadline of that cycle. A chip whose stale fragment or drop entry is
+discarded is examined again two cycles later. The merge takes chip buffer
+data on its read valid, so a longer buffer read latency costs throughput
+only. The latencies of the trigger queue and the merge are listed below.
+
+.. table:: Trigger queue and merge latencies
+
+   ================================================ ========================
+   From                                             To, cycles later
+   ================================================ ========================
+   trigger accepted into an empty queue             event start, 1
+   event start                                      first decision, 1
+   last decision of an event                        event header offered to
+                                                    the framer, 2
+   event's last payload word passed to the framer   event built, 1
+   event built                                      next event start, 1
+   ================================================ ========================
+
+With every fragment already queued, the event header is offered to the
+framer four cycles after a trigger accepted into an empty queue.
 
 8. Counters
 ===========
