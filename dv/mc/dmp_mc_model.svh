@@ -1,0 +1,1447 @@
+// =============================================================================
+// dmp_mc_model.svh : transaction-level reference model of the concentrator
+// =============================================================================
+
+// Where the datasheet leaves a cycle open (when the merge examines a chip,
+// when a descriptor leaves its queue, when words are freed), the model keeps
+// the cycle as a range. An outcome that differs across the range is
+// undecided: the chip's state is kept once per outcome (a world), and the
+// scoreboard keeps the worlds whose outcome the design gave.
+
+localparam int OUT_MATCH   = 0;
+localparam int OUT_MISSING = 1;
+localparam int OUT_TRUNC   = 2;
+localparam int OUT_LINK    = 3;
+localparam int OUT_LATE    = 4;
+localparam int OUT_NONE    = 5;
+
+localparam int MC_WORLDS_MAX = 32;
+
+function automatic string outcome_name(int kind);
+  case (kind)
+    OUT_MATCH:   return "match";
+    OUT_MISSING: return "missing";
+    OUT_TRUNC:   return "drop entry";
+    OUT_LINK:    return "link";
+    OUT_LATE:    return "late";
+    default:     return "no block";
+  endcase
+endfunction
+
+// -----------------------------------------------------------------------------
+// Settings in force in a cycle
+// -----------------------------------------------------------------------------
+typedef struct {
+  bit       enable;
+  bit [7:0] chip_en;
+  int       window;
+  int       idle_close;
+  int       event_timeout;
+} dmp_mc_cfg_t;
+
+// -----------------------------------------------------------------------------
+// Descriptor queue entry
+// -----------------------------------------------------------------------------
+class dmp_mc_entry;
+  int        serial;
+  bit        drop;
+  bit [31:0] words[$];
+  longint    close_cycle;
+  longint    vis_lo;
+  longint    vis_hi;
+
+  // trigger IDs, each in force from a cycle in change_lo to change_hi
+  bit [7:0]  ids[$];
+  longint    change_lo[$];
+  longint    change_hi[$];
+
+  function dmp_mc_entry copy();
+    dmp_mc_entry other = new();
+    other.serial      = serial;
+    other.drop        = drop;
+    other.words       = words;
+    other.close_cycle = close_cycle;
+    other.vis_lo      = vis_lo;
+    other.vis_hi      = vis_hi;
+    other.ids         = ids;
+    other.change_lo   = change_lo;
+    other.change_hi   = change_hi;
+    return other;
+  endfunction
+
+  function longint visible(bit late);
+    return late ? vis_hi : vis_lo;
+  endfunction
+
+  function bit [7:0] id_at(longint t, bit late);
+    for (int k = ids.size() - 1; k > 0; k--) begin
+      if (t >= (late ? change_hi[k] : change_lo[k])) return ids[k];
+    end
+    return ids[0];
+  endfunction
+
+  function bit [7:0] last_id();
+    return ids[ids.size()-1];
+  endfunction
+
+  function string text();
+    if (drop) return $sformatf("drop entry %0d (ID %0d)", serial, last_id());
+    return $sformatf("fragment %0d (ID %0d, %0d words)", serial, ids[0], words.size());
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Fragment being received
+// -----------------------------------------------------------------------------
+class dmp_mc_fragment;
+  bit [7:0]  id;
+  int        window;
+  int        first_win;
+  int        last_win;
+  int        bcid;
+  int        crossings;
+  bit [8:0]  flags;
+  bit        has_last;
+  bit        timeout_only;
+  bit [31:0] words[$];
+  int        header_index;
+  int        count;
+  int        idle_run;
+  longint    open_cycle;
+  bit        dropping;
+  longint    drop_cycle;
+  int        drop_serial = -1;
+  int        drop_change = -1;
+  bit        over;
+  longint    over_cycle;
+
+  function dmp_mc_fragment copy();
+    dmp_mc_fragment other = new();
+    other.id           = id;
+    other.window       = window;
+    other.first_win    = first_win;
+    other.last_win     = last_win;
+    other.bcid         = bcid;
+    other.crossings    = crossings;
+    other.flags        = flags;
+    other.has_last     = has_last;
+    other.timeout_only = timeout_only;
+    other.words        = words;
+    other.header_index = header_index;
+    other.count        = count;
+    other.idle_run     = idle_run;
+    other.open_cycle   = open_cycle;
+    other.dropping     = dropping;
+    other.drop_cycle   = drop_cycle;
+    other.drop_serial  = drop_serial;
+    other.drop_change  = drop_change;
+    other.over         = over;
+    other.over_cycle   = over_cycle;
+    return other;
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Decision of one chip for one event
+// -----------------------------------------------------------------------------
+class dmp_mc_outcome;
+  int        serial;
+  int        kind;
+  int        stale;
+  int        consumed;
+  int        drops_discarded;
+  bit        trunc_leave;
+  bit        waited;
+  bit        timeout_only;
+  bit        has_crossings;
+  bit [31:0] block[$];
+  longint    dec_lo;
+  longint    dec_hi;
+  longint    pop_lo[$];
+
+  function bit same(dmp_mc_outcome other);
+    return kind == other.kind && stale == other.stale && consumed == other.consumed &&
+           block == other.block;
+  endfunction
+
+  function string text();
+    string s;
+    s = $sformatf("%s", outcome_name(kind));
+    if (stale > 0) s = {s, $sformatf(", %0d stale", stale)};
+    if (block.size() > 0) s = {s, ": ", block_text(block[0]), $sformatf(", %0d words", block.size())};
+    return s;
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// One possible state of a chip's receiver, buffer and queue
+// -----------------------------------------------------------------------------
+class dmp_mc_world;
+  int             chip;
+  int             serial;
+  string          origin;
+
+  // receiver
+  bit             resync = 1'b1;
+  bit             protocol;
+  dmp_mc_fragment open;
+
+  // queue: per entry the event that took it, and when it leaves
+  dmp_mc_entry    entries[$];
+  int             taken_by[$];
+  longint         leave_lo[$];
+  longint         leave_fixed_hi[$];
+  int             head;
+  int             next_event;
+
+  // decisions not yet compared
+  dmp_mc_outcome  outcomes[$];
+
+  dmp_mc_counter  count[MC_CHIP_COUNTERS];
+
+  // evaluation
+  longint         retry_at;
+  bit             dirty = 1'b1;
+  dmp_mc_outcome  found[$];
+  longint         early_lo;
+
+  function new(int chip);
+    this.chip = chip;
+    for (int f = 0; f < MC_CHIP_COUNTERS; f++) count[f] = new(MC_CHIP_COUNT_MAX);
+  endfunction
+
+  function dmp_mc_world copy();
+    dmp_mc_world other = new(chip);
+    other.origin   = origin;
+    other.resync   = resync;
+    other.protocol = protocol;
+    other.open     = open == null ? null : open.copy();
+    foreach (entries[i]) other.entries.push_back(entries[i].copy());
+    other.taken_by       = taken_by;
+    other.leave_lo       = leave_lo;
+    other.leave_fixed_hi = leave_fixed_hi;
+    other.head           = head;
+    other.next_event     = next_event;
+    other.outcomes       = outcomes;
+    for (int f = 0; f < MC_CHIP_COUNTERS; f++) other.count[f] = count[f].copy();
+    other.retry_at = retry_at;
+    other.dirty    = 1'b1;
+    return other;
+  endfunction
+
+  function void add_entry(dmp_mc_entry entry);
+    entries.push_back(entry);
+    taken_by.push_back(-1);
+    leave_lo.push_back(MC_NEVER);
+    leave_fixed_hi.push_back(MC_NEVER);
+    dirty = 1'b1;
+  endfunction
+
+  function int entry_index(int serial);
+    for (int i = entries.size() - 1; i >= 0; i--) if (entries[i].serial == serial) return i;
+    return -1;
+  endfunction
+
+  // drops entries that left long ago
+  function void trim(longint cutoff, dmp_mc_model model);
+    while (head > 0 && entries.size() > 0 && taken_by[0] >= 0 && leave_hi(0, model) < cutoff) begin
+      void'(entries.pop_front());
+      void'(taken_by.pop_front());
+      void'(leave_lo.pop_front());
+      void'(leave_fixed_hi.pop_front());
+      head--;
+    end
+  endfunction
+
+  function longint leave_hi(int i, dmp_mc_model model);
+    longint hi;
+    hi = leave_fixed_hi[i];
+    if (taken_by[i] >= 0) begin
+      longint built;
+      built = model.build_hi_of(taken_by[i]);
+      if (built < hi) hi = built;
+    end
+    return hi;
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Accepted trigger and its event
+// -----------------------------------------------------------------------------
+class dmp_mc_event;
+  int       serial;
+  bit [7:0] id;
+  longint   accept;
+  longint   deadline;
+  bit       trig_lost;
+
+  longint   s_lo;
+  longint   s_hi = MC_NEVER;
+  longint   build_lo;
+  longint   build_hi = MC_NEVER;
+  longint   not_built_before;
+
+  bit       sample_known;
+  bit [7:0] sample;
+  bit       chip_done[MC_CHIPS];
+  bit       decided;
+  bit       compared;
+  int       undecided_chips;
+endclass
+
+// -----------------------------------------------------------------------------
+// One chip link
+// -----------------------------------------------------------------------------
+class dmp_mc_chip_model;
+  int            chip;
+  dmp_mc_world   worlds[$];
+  longint        last_passed = -MC_NEVER;
+  bit            was_enabled;
+  bit            was_locked;
+  bit            lock_known;
+  longint        lock_edge[$];
+  bit            lock_value[$];
+  longint        enable_edge[$];
+
+  function new(int chip);
+    this.chip = chip;
+    reset();
+  endfunction
+
+  function void reset();
+    dmp_mc_world world = new(chip);
+    world.origin = "reset";
+    worlds       = '{world};
+    last_passed  = -MC_NEVER;
+    was_enabled  = 1'b0;
+    lock_known   = 1'b0;
+    lock_edge    = {};
+    lock_value   = {};
+    enable_edge  = {};
+  endfunction
+
+  function bit locked_at(longint t);
+    for (int i = lock_edge.size() - 1; i >= 0; i--) if (lock_edge[i] <= t) return lock_value[i];
+    return lock_value.size() > 0 ? lock_value[0] : 1'b1;
+  endfunction
+
+  // first border after t, MC_NEVER if none seen yet
+  function longint next_edge(longint t);
+    longint found;
+    found = MC_NEVER;
+    for (int i = lock_edge.size() - 1; i >= 0 && lock_edge[i] > t; i--) found = lock_edge[i];
+    return found;
+  endfunction
+
+  function bit enable_changed(longint from_cycle, longint to_cycle);
+    foreach (enable_edge[i]) if (enable_edge[i] > from_cycle && enable_edge[i] <= to_cycle) return 1'b1;
+    return 1'b0;
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Model
+// -----------------------------------------------------------------------------
+class dmp_mc_model;
+  // cycles of margin where the datasheet gives no latency: the merge's view
+  // of lock, deadline and new triggers may lag by up to VIEW_LAG cycles
+  int               view_lag = 8;
+
+  dmp_mc_chip_model chips[MC_CHIPS];
+  dmp_mc_event      events[$];
+  int               front;
+  int               epoch;
+
+  // the events and chips of the reset cutoff, while their words drain
+  dmp_mc_chip_model past_chips[MC_CHIPS];
+  dmp_mc_event      past_events[$];
+  int               past_epoch = -1;
+  longint           now = -1;
+  int               world_serial;
+  int               entry_serial;
+
+  // triggers
+  bit               lost_pending;
+  bit               deferred;
+  longint           deferred_cycle;
+  bit [7:0]         deferred_id;
+  longint           accepted;
+  longint           lost_full;
+  longint           lost_duplicate;
+  longint           ignored_triggers;
+  dmp_mc_counter    trig_lost_count;
+
+  // settings in force, with the CHIP_EN history of this reset
+  dmp_mc_cfg_t      cfg;
+  longint           chip_en_edge[$];
+  bit [7:0]         chip_en_value[$];
+
+  // undecided outcomes and what the tests did not keep clear of
+  longint           undecided_decisions;
+  longint           undecided_receiver;
+  longint           undecided_drop_entry;
+  longint           undecided_triggers;
+  longint           unclear;
+  int               errors;
+  bit               trace;
+
+  // cover
+  longint           cover_buffer_full;
+  longint           cover_queue_full;
+  longint           cover_trigger_full;
+  longint           cover_trigger_duplicate;
+  longint           cover_drop_update;
+  longint           cover_over_255;
+  longint           cover_timeout_end;
+  longint           cover_idle_close;
+  longint           cover_lock_close;
+  longint           cover_flush;
+  longint           cover_flags[MC_FLAGS];
+
+  function new();
+    for (int c = 0; c < MC_CHIPS; c++) chips[c] = new(c);
+    trig_lost_count = new(MC_LINK_COUNT_MAX);
+    trace           = $test$plusargs("trace");
+    reset_cfg();
+  endfunction
+
+  function void fail(string msg);
+    errors++;
+    if (errors <= 20) $display("ERROR model: cycle %0d: %s", now, msg);
+  endfunction
+
+  // a case the test meant to keep clear of
+  function void not_clear(string msg);
+    unclear++;
+    fail({"not kept clear: ", msg});
+  endfunction
+
+  function void reset_cfg();
+    cfg.enable        = MC_CTRL_RESET[0];
+    cfg.chip_en       = MC_CTRL_RESET[15:8];
+    cfg.window        = 3;
+    cfg.idle_close    = 16;
+    cfg.event_timeout = 3840;
+  endfunction
+
+  function void reset(longint cycle);
+    now         = cycle;
+    past_epoch  = epoch;
+    past_events = events;
+    past_chips  = chips;
+    epoch++;
+    foreach (chips[c]) chips[c] = new(c);
+    events           = {};
+    front            = 0;
+    lost_pending     = 1'b0;
+    deferred         = 1'b0;
+    trig_lost_count  = new(MC_LINK_COUNT_MAX);
+    reset_cfg();
+    chip_en_edge  = '{cycle};
+    chip_en_value = '{cfg.chip_en};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Settings
+  // ---------------------------------------------------------------------------
+  // new values in force from cycle
+  function void set_cfg(dmp_mc_cfg_t next, longint cycle);
+    if (next.chip_en != cfg.chip_en) begin
+      chip_en_edge.push_back(cycle);
+      chip_en_value.push_back(next.chip_en);
+    end
+    cfg = next;
+  endfunction
+
+  function bit [7:0] chip_en_at(longint t);
+    for (int i = chip_en_edge.size() - 1; i >= 0; i--) if (chip_en_edge[i] <= t) return chip_en_value[i];
+    return chip_en_value[0];
+  endfunction
+
+  function bit chip_en_changed(longint from_cycle, longint to_cycle);
+    foreach (chip_en_edge[i]) if (chip_en_edge[i] > from_cycle && chip_en_edge[i] <= to_cycle) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Event bounds
+  // ---------------------------------------------------------------------------
+  function longint build_hi_of(int serial);
+    if (serial < 0 || serial >= events.size()) return MC_NEVER;
+    return events[serial].build_hi;
+  endfunction
+
+  function longint build_lo_of(int serial);
+    dmp_mc_event e;
+    longint      lo;
+    if (serial < 0) return -MC_NEVER;
+    e  = events[serial];
+    lo = e.decided ? e.build_lo : event_s_lo(serial);
+    if (!e.decided && serial == front && e.build_lo > lo) lo = e.build_lo;
+    if (e.not_built_before > lo) lo = e.not_built_before;
+    return lo;
+  endfunction
+
+  function longint event_s_lo(int serial);
+    longint lo;
+    lo = events[serial].accept + 1;
+    if (serial > 0) begin
+      longint cutoff;
+      cutoff = build_lo_of(serial - 1) + 1;
+      if (cutoff > lo) lo = cutoff;
+    end
+    return lo;
+  endfunction
+
+  function longint event_s_hi(int serial);
+    longint hi;
+    hi = events[serial].accept + 1;
+    if (serial > 0) begin
+      if (events[serial-1].build_hi == MC_NEVER) return MC_NEVER;
+      if (events[serial-1].build_hi + 1 > hi) hi = events[serial-1].build_hi + 1;
+    end
+    return hi;
+  endfunction
+
+  // events built by the end of cycle t, for certain and at most
+  function int built_surely(longint t);
+    int n;
+    n = 0;
+    while (n < events.size() && events[n].build_hi <= t) n++;
+    return n;
+  endfunction
+
+  function int built_possibly(longint t);
+    int n;
+    n = 0;
+    while (n < events.size() && build_lo_of(n) <= t) n++;
+    return n;
+  endfunction
+
+  // Frames seen on the uplink: the event was built by this cycle.
+  function void built_by(int serial, longint cycle);
+    if (serial >= events.size()) begin
+      fail($sformatf("event %0d of this reset sent, but only %0d triggers accepted", serial, events.size()));
+      return;
+    end
+    if (cycle < events[serial].build_hi) events[serial].build_hi = cycle;
+    if (events[serial].build_hi < build_lo_of(serial))
+      fail($sformatf("event %0d (ID %0d) sent in cycle %0d, cutoff it can have been built (cycle %0d)",
+                     serial, events[serial].id, cycle, build_lo_of(serial)));
+    mark_dirty();
+  endfunction
+
+  // A TRIG_LEVEL read: level held in cycle x + 1, so the events built by x
+  function void level_read(longint x, int level);
+    int queued_before;
+    int built;
+    int lo;
+    int hi;
+    queued_before = 0;
+    foreach (events[i]) if (events[i].accept <= x) queued_before++;
+    built = queued_before - level;
+    lo    = built_surely(x);
+    hi    = built_possibly(x);
+    if (level < 0 || level > MC_TRIG_DEPTH || built < lo || built > hi) begin
+      fail($sformatf("STATUS.TRIG_LEVEL %0d after cycle %0d: %0d triggers accepted, %0d to %0d events built",
+                     level, x, queued_before, lo, hi));
+      return;
+    end
+    for (int i = 0; i < built; i++) if (x < events[i].build_hi) events[i].build_hi = x;
+    for (int i = built; i < events.size(); i++)
+      if (x + 1 > events[i].not_built_before) events[i].not_built_before = x + 1;
+    mark_dirty();
+  endfunction
+
+  function void mark_dirty();
+    foreach (chips[c]) foreach (chips[c].worlds[w]) chips[c].worlds[w].dirty = 1'b1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Triggers
+  // ---------------------------------------------------------------------------
+  // 1 accepted, 0 lost, -1 undecided, for a trigger in the cycle after now
+  function int trigger_outcome(bit [7:0] id);
+    int lo;
+    int hi;
+    bit accept_lo;
+    bit accept_hi;
+    if (deferred) return -1;
+    lo        = built_surely(now);
+    hi        = built_possibly(now);
+    accept_lo = trigger_fits(id, lo);
+    accept_hi = trigger_fits(id, hi);
+    if (accept_lo == accept_hi) return accept_lo;
+    return -1;
+  endfunction
+
+  function bit trigger_fits(bit [7:0] id, int built);
+    if (events.size() - built >= MC_TRIG_DEPTH) return 1'b0;
+    for (int i = built; i < events.size(); i++) if (events[i].id == id) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function void trigger(longint t, bit [7:0] id, bit sync_read);
+    int outcome;
+    if (!cfg.enable) begin
+      ignored_triggers++;
+      return;
+    end
+    if (deferred) begin
+      not_clear($sformatf("trigger ID %0d while the trigger of cycle %0d waits for its STATUS read", id,
+                          deferred_cycle));
+      return;
+    end
+    outcome = trigger_outcome(id);
+    if (outcome < 0) begin
+      if (sync_read) begin
+        deferred       = 1'b1;
+        deferred_cycle = t;
+        deferred_id    = id;
+        return;
+      end
+      undecided_triggers++;
+      not_clear($sformatf("trigger ID %0d: queue level %0d to %0d, accepted or lost is open", id,
+                          events.size() - built_possibly(now), events.size() - built_surely(now)));
+      outcome = trigger_fits(id, built_surely(now));
+    end
+    take_trigger(t, id, outcome == 1);
+  endfunction
+
+  function void take_trigger(longint t, bit [7:0] id, bit fits);
+    dmp_mc_event e;
+    if (!fits) begin
+      if (events.size() - built_surely(t - 1) >= MC_TRIG_DEPTH) begin
+        lost_full++;
+        cover_trigger_full++;
+      end else begin
+        lost_duplicate++;
+        cover_trigger_duplicate++;
+      end
+      lost_pending = 1'b1;
+      trig_lost_count.step(t, t);
+      if (trace) $display("model: cycle %0d: trigger ID %0d lost", t, id);
+      return;
+    end
+    e           = new();
+    e.serial    = events.size();
+    e.id        = id;
+    e.accept    = t;
+    e.deadline  = t + cfg.event_timeout;
+    e.trig_lost = lost_pending;
+    e.build_lo  = t + 1;
+    lost_pending = 1'b0;
+    events.push_back(e);
+    accepted++;
+    mark_dirty();
+    if (trace) $display("model: cycle %0d: trigger ID %0d accepted as event %0d", t, id, e.serial);
+  endfunction
+
+  // the trigger of a STATUS read's second access cycle, once the read answers
+  function void deferred_level(int level);
+    int built;
+    int queued_before;
+    if (!deferred) return;
+    deferred      = 1'b0;
+    queued_before = events.size();
+    built         = queued_before - level;
+    if (built < built_surely(deferred_cycle - 1) || built > built_possibly(deferred_cycle - 1) || level < 0) begin
+      fail($sformatf("STATUS.TRIG_LEVEL %0d with %0d triggers accepted, %0d to %0d events built", level,
+                     queued_before, built_surely(deferred_cycle - 1), built_possibly(deferred_cycle - 1)));
+      built = built_surely(deferred_cycle - 1);
+    end
+    for (int i = 0; i < built; i++) if (deferred_cycle - 1 < events[i].build_hi) events[i].build_hi = deferred_cycle - 1;
+    for (int i = built; i < events.size(); i++)
+      if (deferred_cycle > events[i].not_built_before) events[i].not_built_before = deferred_cycle;
+    take_trigger(deferred_cycle, deferred_id, trigger_fits(deferred_id, built));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Cycle
+  // ---------------------------------------------------------------------------
+  function void step(longint t, bit [7:0] valid, bit [7:0][31:0] data, bit [7:0] ctrl, bit [7:0] error,
+                     bit [7:0] locked, bit trig, bit [7:0] trig_id, bit sync_read);
+    now = t;
+    if (trig) trigger(t, trig_id, sync_read);
+    for (int c = 0; c < MC_CHIPS; c++) chip_cycle(c, t, valid[c], data[c], ctrl[c], error[c], locked[c]);
+    advance();
+    if (t % 1024 == 0) housekeeping();
+  endfunction
+
+  function void housekeeping();
+    trig_lost_count.prune(now - 64, this);
+    foreach (chips[c]) begin
+      foreach (chips[c].worlds[w]) begin
+        chips[c].worlds[w].trim(now - 2048, this);
+        foreach (chips[c].worlds[w].count[f]) chips[c].worlds[w].count[f].prune(now - 64, this);
+      end
+      while (chips[c].lock_edge.size() > 2 && chips[c].lock_edge[1] < now - 200000) begin
+        void'(chips[c].lock_edge.pop_front());
+        void'(chips[c].lock_value.pop_front());
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Receiver
+  // ---------------------------------------------------------------------------
+  function void chip_cycle(int c, longint t, bit valid, bit [31:0] data, bit ctrl, bit error, bit locked);
+    dmp_mc_chip_model chip;
+    dmp_mc_world      snapshot[$];
+    bit               enabled;
+    bit               fell;
+    chip    = chips[c];
+    enabled = cfg.enable && cfg.chip_en[c];
+
+    // lock history, for the merge's view
+    fell = chip.lock_known && chip.was_locked && !locked;
+    if (!chip.lock_known || locked != chip.was_locked) begin
+      chip.lock_edge.push_back(t);
+      chip.lock_value.push_back(locked);
+      foreach (chip.worlds[w]) chip.worlds[w].dirty = 1'b1;
+    end
+    chip.was_locked = locked;
+    chip.lock_known = 1'b1;
+
+    // disabled: the open fragment goes without a trace, resync on enable
+    if (enabled != chip.was_enabled) chip.enable_edge.push_back(t);
+    chip.was_enabled = enabled;
+    if (!enabled) begin
+      foreach (chip.worlds[w]) begin
+        dmp_mc_world world = chip.worlds[w];
+        if (world.open != null) discard_open(world, t);
+        world.resync   = 1'b1;
+        world.protocol = 1'b0;
+      end
+      return;
+    end
+
+    // loss of lock closes the open fragment, resync when it returns
+    if (!locked) begin
+      foreach (chip.worlds[w]) begin
+        dmp_mc_world world = chip.worlds[w];
+        if (fell && world.open != null) begin
+          world.open.flags[FLAG_LINK] = 1'b1;
+          cover_lock_close++;
+          close_fragment(world, t);
+        end
+        world.resync   = 1'b1;
+        world.protocol = 1'b0;
+      end
+      return;
+    end
+    if (!valid) return;
+
+    // rate check first, then decode errors
+    if (t - chip.last_passed < MC_MIN_SPACING) begin
+      foreach (chip.worlds[w]) chip.worlds[w].count[CNT_RATE].step(t, t);
+      return;
+    end
+    chip.last_passed = t;
+    snapshot         = chip.worlds;
+    foreach (snapshot[w]) begin
+      if (error) begin
+        snapshot[w].count[CNT_DECODE].step(t, t);
+        if (snapshot[w].open != null && !snapshot[w].resync && !snapshot[w].protocol)
+          snapshot[w].open.flags[FLAG_CORRUPT] = 1'b1;
+      end else begin
+        world_word(chip, snapshot[w], t, data, ctrl);
+      end
+    end
+  endfunction
+
+  function void discard_open(dmp_mc_world world, longint t);
+    // A fragment dropped whole may already have left its drop entry. A FORMAT
+    // or TRUNCATED step of a discarded fragment may have been counted.
+    if (world.open.dropping) not_clear($sformatf("chip %0d disabled while a fragment is dropped", world.chip));
+    if (world.open.flags[FLAG_FORMAT]) world.count[CNT_FORMAT].step(world.open.open_cycle, t, -1, 1'b1);
+    if (world.open.over) world.count[CNT_TRUNCATED].step(world.open.over_cycle, t, -1, 1'b1);
+    world.open = null;
+  endfunction
+
+  function void world_word(dmp_mc_chip_model chip, dmp_mc_world world, longint t, bit [31:0] data, bit ctrl);
+    bit [1:0] kind;
+    kind = data[31:30];
+
+    if (world.resync) begin
+      if (ctrl && (kind == HDR_TRIGGER || kind == HDR_TIMEOUT)) begin
+        world.resync = 1'b0;
+      end else begin
+        if (!(ctrl && kind == HDR_IDLE)) world.count[CNT_RESYNC].step(t, t);
+        return;
+      end
+    end
+    if (world.protocol) begin
+      if (ctrl && (kind == HDR_TRIGGER || kind == HDR_TIMEOUT)) world.protocol = 1'b0;
+      else begin
+        if (!(ctrl && kind == HDR_IDLE)) world.count[CNT_PROTOCOL].step(t, t);
+        return;
+      end
+    end
+
+    if (!ctrl) begin
+      record_in(chip, world, t, data);
+      return;
+    end
+    case (kind)
+      HDR_IDLE: begin
+        if (world.open != null && world.open.has_last) begin
+          world.open.idle_run++;
+          if (world.open.idle_run >= cfg.idle_close) begin
+            cover_idle_close++;
+            close_fragment(world, t);
+          end
+        end
+      end
+      HDR_STREAM: begin
+        close_fragment(world, t);
+        world.protocol = 1'b1;
+        world.count[CNT_PROTOCOL].step(t, t);
+      end
+      HDR_TRIGGER: trigger_header(chip, world, t, data);
+      default:     timeout_header(chip, world, t, data);
+    endcase
+  endfunction
+
+  function void record_in(dmp_mc_chip_model chip, dmp_mc_world world, longint t, bit [31:0] data);
+    dmp_mc_fragment open;
+    open = world.open;
+    if (open == null) begin
+      world.count[CNT_PROTOCOL].step(t, t);
+      return;
+    end
+    open.idle_run = 0;
+    if (open.dropping) return;
+    if (open.count == MC_RECORDS_MAX) begin
+      if (!open.over) begin
+        open.over       = 1'b1;
+        open.over_cycle = t;
+        cover_over_255++;
+      end
+      open.flags[FLAG_TRUNCATED] = 1'b1;
+      return;
+    end
+    if (!store_words(chip, world, t, 1)) return;
+    open.words.push_back(data);
+    open.count++;
+  endfunction
+
+  function void trigger_header(dmp_mc_chip_model chip, dmp_mc_world world, longint t, bit [31:0] data);
+    dmp_mc_fragment open;
+    bit [7:0]       id;
+    int             win;
+    open = world.open;
+    id   = data[17:10];
+    win  = int'(data[9:8]);
+
+    // next crossing of the open fragment
+    if (open != null && !open.timeout_only && id == open.id && win == open.last_win + 1 && win < open.window) begin
+      open.idle_run = 0;
+      open.last_win = win;
+      open.has_last = (win == open.window - 1);
+      if (open.dropping) return;
+      end_crossing(open);
+      if (!store_words(chip, world, t, 1)) return;
+      open.words.push_back(data);
+      open.header_index = open.words.size() - 1;
+      open.count        = 0;
+      open.crossings++;
+      return;
+    end
+
+    close_fragment(world, t);
+    open              = new();
+    open.id           = id;
+    open.window       = cfg.window;
+    open.first_win    = win;
+    open.last_win     = win;
+    open.bcid         = int'(data[29:18]);
+    open.crossings    = 1;
+    open.has_last     = (win == cfg.window - 1);
+    open.open_cycle   = t;
+    open.flags[FLAG_FORMAT] = (win != 0);
+    world.open        = open;
+    if (!queue_room(chip, world, t)) return;
+    if (!store_words(chip, world, t, 2)) return;
+    open.words.push_back(32'h0);
+    open.words.push_back(data);
+    open.header_index = 1;
+  endfunction
+
+  function void timeout_header(dmp_mc_chip_model chip, dmp_mc_world world, longint t, bit [31:0] data);
+    dmp_mc_fragment open;
+    bit [7:0]       id;
+    id = data[17:10];
+    if (world.open != null && world.open.id == id) begin
+      world.open.flags[FLAG_CHIP_TIMEOUT] = 1'b1;
+      cover_timeout_end++;
+      close_fragment(world, t);
+      return;
+    end
+    close_fragment(world, t);
+    open              = new();
+    open.id           = id;
+    open.window       = cfg.window;
+    open.bcid         = int'(data[29:18]);
+    open.timeout_only = 1'b1;
+    open.open_cycle   = t;
+    open.flags[FLAG_CHIP_TIMEOUT] = 1'b1;
+    world.open        = open;
+    if (queue_room(chip, world, t) && store_words(chip, world, t, 1)) open.words.push_back(32'h0);
+    close_fragment(world, t);
+  endfunction
+
+  function void end_crossing(dmp_mc_fragment open);
+    if (open.header_index > 0) open.words[open.header_index][17:10] = 8'(open.count);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Close, drop and room
+  // ---------------------------------------------------------------------------
+  function void close_fragment(dmp_mc_world world, longint t);
+    dmp_mc_fragment open;
+    dmp_mc_entry    entry;
+    open = world.open;
+    if (open == null) return;
+    world.open = null;
+
+    if (open.flags[FLAG_FORMAT]) world.count[CNT_FORMAT].step(open.open_cycle, t + MC_CLOSE_LATENCY);
+    if (open.dropping) begin
+      int index;
+      index = world.entry_index(open.drop_serial);
+      if (index >= 0) begin
+        dmp_mc_entry drop_entry = world.entries[index];
+        if (open.drop_change == 0) drop_entry.vis_hi = t + MC_CLOSE_LATENCY;
+        drop_entry.change_hi[open.drop_change] = t + MC_CLOSE_LATENCY;
+        drop_entry.close_cycle = t;
+        world.dirty = 1'b1;
+      end
+      world.count[CNT_TRUNCATED].step(open.drop_cycle, t + MC_CLOSE_LATENCY);
+      return;
+    end
+
+    end_crossing(open);
+    open.words[0] = {2'(open.first_win), 5'b0, open.flags, 12'(open.bcid), 3'(open.timeout_only ? 0 : open.crossings), 1'b0};
+    entry             = new();
+    entry.serial      = entry_serial++;
+    entry.words       = open.words;
+    entry.close_cycle = t;
+    entry.vis_lo      = t + 1;
+    entry.vis_hi      = t + MC_CLOSE_LATENCY;
+    entry.ids         = '{open.id};
+    entry.change_lo   = '{t + 1};
+    entry.change_hi   = '{t + MC_CLOSE_LATENCY};
+    world.add_entry(entry);
+    world.count[CNT_FRAGMENTS].step(t, t + MC_CLOSE_LATENCY);
+    if (open.over) world.count[CNT_TRUNCATED].step(open.over_cycle, t + MC_CLOSE_LATENCY);
+    if (trace)
+      $display("model: cycle %0d: chip %0d world %0d closes %s", t, world.chip, world.serial, entry.text());
+  endfunction
+
+  // earliest cycle at which an entry that no decided event took can leave
+  function longint frontier(dmp_mc_world world);
+    if (world.next_event < events.size()) return event_s_lo(world.next_event);
+    return now + 2;
+  endfunction
+
+  function longint leave_lo_of(dmp_mc_world world, int i, longint border);
+    return world.taken_by[i] >= 0 ? world.leave_lo[i] : border;
+  endfunction
+
+  // 1 if the fragment may be stored, after splitting the world where open
+  function bit queue_room(dmp_mc_chip_model chip, dmp_mc_world world, longint t);
+    int     present_lo;
+    int     present_hi;
+    longint border;
+    border       = frontier(world);
+    present_lo = 0;
+    present_hi = 0;
+    foreach (world.entries[i]) begin
+      if (leave_lo_of(world, i, border) > t) present_lo++;
+      if (world.leave_hi(i, this) >= t) present_hi++;
+    end
+    if (present_hi < MC_DESC_FRAGMENTS) return 1'b1;
+    if (present_lo >= MC_DESC_FRAGMENTS) begin
+      cover_queue_full++;
+      drop_fragment(chip, world, t);
+      return 1'b0;
+    end
+    undecided_receiver++;
+    split(chip, world, $sformatf("queue count %0d to %0d at cycle %0d", present_lo, present_hi, t), 1'b1, t);
+    return 1'b1;
+  endfunction
+
+  function bit store_words(dmp_mc_chip_model chip, dmp_mc_world world, longint t, int needed);
+    int     used_lo;
+    int     used_hi;
+    longint border;
+    border    = frontier(world);
+    used_lo = world.open.words.size();
+    used_hi = used_lo;
+    foreach (world.entries[i]) begin
+      if (world.entries[i].drop) continue;
+      if (leave_lo_of(world, i, border) > t) used_lo += world.entries[i].words.size();
+      if (world.leave_hi(i, this) >= t) used_hi += world.entries[i].words.size();
+    end
+    if (used_hi + needed <= MC_BUF_WORDS) return 1'b1;
+    if (used_lo + needed > MC_BUF_WORDS) begin
+      cover_buffer_full++;
+      drop_fragment(chip, world, t);
+      return 1'b0;
+    end
+    undecided_receiver++;
+    split(chip, world, $sformatf("buffer use %0d to %0d at cycle %0d", used_lo, used_hi, t), 1'b1, t);
+    return 1'b1;
+  endfunction
+
+  // keeps this world as the stored case and adds one with the fragment dropped
+  function void split(dmp_mc_chip_model chip, dmp_mc_world world, string why, bit dropped, longint t);
+    dmp_mc_world other;
+    other        = world.copy();
+    other.serial = ++world_serial;
+    other.origin = why;
+    if (dropped) drop_fragment(chip, other, t);
+    add_world(chip, other);
+    if (trace) $display("model: cycle %0d: chip %0d world %0d splits: %s", t, chip.chip, world.serial, why);
+  endfunction
+
+  function void add_world(dmp_mc_chip_model chip, dmp_mc_world world);
+    if (chip.worlds.size() >= MC_WORLDS_MAX) begin
+      not_clear($sformatf("chip %0d has %0d undecided states", chip.chip, chip.worlds.size()));
+      return;
+    end
+    chip.worlds.push_back(world);
+  endfunction
+
+  // Drop the open fragment whole. Its drop entry takes the place of its
+  // descriptor, or renames the drop entry that ends the queue.
+  function void drop_fragment(dmp_mc_chip_model chip, dmp_mc_world world, longint t);
+    dmp_mc_fragment open;
+    int             last;
+    int             choice;
+    open            = world.open;
+    open.dropping   = 1'b1;
+    open.drop_cycle = t;
+    open.words      = {};
+    last            = world.entries.size() - 1;
+
+    // 0 new entry, 1 rename, 2 open
+    choice = 0;
+    if (last >= 0 && world.entries[last].drop) begin
+      if (leave_lo_of(world, last, frontier(world)) > t + MC_CLOSE_LATENCY) choice = 1;
+      else if (world.leave_hi(last, this) < t) choice = 0;
+      else choice = 2;
+    end
+    if (choice == 2) begin
+      dmp_mc_world other;
+      undecided_drop_entry++;
+      other        = world.copy();
+      other.serial = ++world_serial;
+      other.origin = $sformatf("drop entry renamed or new at cycle %0d", t);
+      rename_drop(other, other.entries.size() - 1, t);
+      add_world(chip, other);
+      choice = 0;
+    end
+    if (choice == 1) begin
+      rename_drop(world, last, t);
+      return;
+    end
+    begin
+      dmp_mc_entry entry = new();
+      entry.serial      = entry_serial++;
+      entry.drop        = 1'b1;
+      entry.close_cycle = MC_NEVER;
+      entry.vis_lo      = t + 1;
+      entry.vis_hi      = MC_NEVER;
+      entry.ids         = '{open.id};
+      entry.change_lo   = '{t + 1};
+      entry.change_hi   = '{MC_NEVER};
+      world.add_entry(entry);
+      open.drop_serial = entry.serial;
+      open.drop_change = 0;
+    end
+    if (trace) $display("model: cycle %0d: chip %0d world %0d drops fragment ID %0d", t, world.chip, world.serial, open.id);
+  endfunction
+
+  function void rename_drop(dmp_mc_world world, int index, longint t);
+    dmp_mc_entry entry;
+    entry = world.entries[index];
+    entry.ids.push_back(world.open.id);
+    entry.change_lo.push_back(t + 1);
+    entry.change_hi.push_back(MC_NEVER);
+    world.open.drop_serial = entry.serial;
+    world.open.drop_change = entry.ids.size() - 1;
+    world.dirty            = 1'b1;
+    cover_drop_update++;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Merge
+  // ---------------------------------------------------------------------------
+  function bit queued(bit [7:0] id, longint t, dmp_mc_event e, bit late);
+    if (id == e.id) return 1'b1;
+    for (int i = e.serial + 1; i < events.size(); i++) begin
+      if (events[i].accept + (late ? view_lag : 0) > t) break;
+      if (events[i].id == id) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // One decision under one reading of the open cycles, null while it waits
+  // on cycles not seen yet. combo bits: 0 late start, 1 late entries, 2 late
+  // view of lock and deadline, 3 late view of new triggers.
+  function dmp_mc_outcome evaluate(dmp_mc_chip_model chip, dmp_mc_world world, dmp_mc_event e, int combo,
+                                   output longint retry);
+    bit            entry_late;
+    bit            view_late;
+    bit            accept_late;
+    longint        t;
+    longint        deadline;
+    int            i;
+    int            stale;
+    int            drops;
+    bit            waited;
+    longint        pops[$];
+    dmp_mc_outcome result;
+
+    entry_late  = combo[1];
+    view_late   = combo[2];
+    accept_late = combo[3];
+    t           = combo[0] ? e.s_hi : e.s_lo;
+    deadline    = e.deadline + (view_late ? view_lag : 0);
+    i           = world.head;
+    stale       = 0;
+    drops       = 0;
+    waited      = 1'b0;
+    retry       = MC_NEVER;
+
+    forever begin
+      longint next;
+      if (t > now || (deferred && t >= deferred_cycle)) begin
+        retry = t;
+        return null;
+      end
+      next = MC_NEVER;
+      if (i < world.entries.size()) begin
+        dmp_mc_entry entry;
+        longint      vis;
+        entry = world.entries[i];
+        vis   = entry.visible(entry_late);
+        if (vis <= t) begin
+          bit [7:0] id;
+          id = entry.id_at(t, entry_late);
+          if (!queued(id, t, e, accept_late)) begin
+            if (!entry.drop) stale++;
+            else drops++;
+            pops.push_back(t);
+            i++;
+            continue;
+          end
+          result = new();
+          if (entry.drop) begin
+            result.kind = OUT_TRUNC;
+            if (id == e.id) begin
+              result.trunc_leave = 1'b1;
+              pops.push_back(t);
+              i++;
+            end
+          end else if (id == e.id) begin
+            result.kind = OUT_MATCH;
+            pops.push_back(t);
+            i++;
+          end else begin
+            result.kind = OUT_MISSING;
+          end
+          break;
+        end
+        next = vis;
+      end
+      if (!chip.locked_at(t - (view_late ? view_lag : 0))) begin
+        result      = new();
+        result.kind = OUT_LINK;
+        break;
+      end
+      if (t >= deadline) begin
+        result      = new();
+        result.kind = OUT_LATE;
+        break;
+      end
+      begin
+        longint border;
+        border = chip.next_edge(t - (view_late ? view_lag : 0));
+        if (border != MC_NEVER) border += (view_late ? view_lag : 0);
+        if (border < next) next = border;
+      end
+      if (deadline < next) next = deadline;
+      if (next <= t) next = t + 1;
+      t      = next;
+      waited = 1'b1;
+    end
+
+    result.serial          = e.serial;
+    result.drops_discarded = drops;
+    result.waited          = waited;
+    result.stale    = stale;
+    result.consumed = i - world.head;
+    result.dec_lo   = t;
+    result.dec_hi   = t + view_lag;
+    result.pop_lo   = pops;
+    make_block(world.chip, world, result);
+    return result;
+  endfunction
+
+  function void make_block(int chip, dmp_mc_world world, dmp_mc_outcome result);
+    bit [8:0] flags;
+    flags = '0;
+    if (result.stale > 0) flags[FLAG_STALE] = 1'b1;
+    if (result.kind == OUT_MATCH) begin
+      dmp_mc_entry entry;
+      bit [31:0]   reserved;
+      entry                = world.entries[world.head + result.consumed - 1];
+      reserved             = entry.words[0];
+      flags               |= reserved[24:16];
+      result.block         = entry.words;
+      result.block[0]      = block_header(chip, flags, int'(reserved[15:4]), int'(reserved[3:1]));
+      result.has_crossings = reserved[3:1] != 0;
+      result.timeout_only  = reserved[3:1] == 0;
+      return;
+    end
+    case (result.kind)
+      OUT_MISSING: flags[FLAG_MISSING] = 1'b1;
+      OUT_TRUNC:   flags[FLAG_TRUNCATED] = 1'b1;
+      OUT_LINK:    flags[FLAG_LINK] = 1'b1;
+      OUT_LATE:    flags[FLAG_LATE] = 1'b1;
+      default: ;
+    endcase
+    result.block = '{block_header(chip, flags, 0, 0)};
+  endfunction
+
+  // Decides what can be decided, event by event in trigger order.
+  function void advance();
+    while (front < events.size()) begin
+      dmp_mc_event e;
+      bit          done;
+      longint      lo;
+      e      = events[front];
+      e.s_lo = event_s_lo(front);
+      e.s_hi = event_s_hi(front);
+
+      // CHIP_EN sampled in the start cycle
+      if (!e.sample_known) begin
+        if (e.s_hi > now) begin
+          early_bound(e);
+          return;
+        end
+        if (chip_en_changed(e.s_lo, e.s_hi)) begin
+          not_clear($sformatf("CHIP_EN changed while event %0d (ID %0d) may start, cycles %0d to %0d",
+                              e.serial, e.id, e.s_lo, e.s_hi));
+        end
+        e.sample       = chip_en_at(e.s_hi);
+        e.sample_known = 1'b1;
+        foreach (chips[c]) begin
+          if (!e.sample[c]) begin
+            if (chips[c].enable_changed(e.s_lo, e.s_hi + 1) && cfg.chip_en[c])
+              not_clear($sformatf("chip %0d enabled again cutoff the flush of event %0d", c, e.serial));
+            flush(chips[c], e);
+          end
+        end
+      end
+
+      done = 1'b1;
+      lo   = e.s_lo;
+      foreach (chips[c]) begin
+        longint chip_lo;
+        if (!e.sample[c]) continue;
+        chip_lo = decide_chip(chips[c], e);
+        if (!e.chip_done[c]) done = 1'b0;
+        if (chip_lo > lo) lo = chip_lo;
+      end
+      if (lo > e.build_lo) e.build_lo = lo;
+      if (e.not_built_before > e.build_lo) e.build_lo = e.not_built_before;
+      if (!done) return;
+      e.decided = 1'b1;
+      if (e.build_hi < e.build_lo)
+        fail($sformatf("event %0d (ID %0d) sent in cycle %0d, decided no earlier than cycle %0d", e.serial,
+                       e.id, e.build_hi, e.build_lo));
+      front++;
+    end
+  endfunction
+
+  // earliest build of an event that cannot be decided yet
+  function void early_bound(dmp_mc_event e);
+    longint   lo;
+    bit [7:0] chip_en;
+    lo      = e.s_lo;
+    chip_en = chip_en_at(e.s_lo);
+    foreach (chips[c]) begin
+      longint chip_lo;
+      if (!chip_en[c]) continue;
+      chip_lo = MC_NEVER;
+      foreach (chips[c].worlds[w]) begin
+        dmp_mc_world world = chips[c].worlds[w];
+        if (world.next_event != e.serial) continue;
+        if (world.dirty || now >= world.retry_at) evaluate_world(chips[c], world, e, 1'b1);
+        if (world.early_lo < chip_lo) chip_lo = world.early_lo;
+      end
+      if (chip_lo > lo) lo = chip_lo;
+    end
+    if (lo > e.build_lo) e.build_lo = lo;
+  endfunction
+
+  // evaluates every world of a chip, splits where outcomes differ, and
+  // returns the earliest decision cycle
+  function longint decide_chip(dmp_mc_chip_model chip, dmp_mc_event e);
+    dmp_mc_world snapshot[$];
+    longint      lo;
+    bit          all_done;
+    lo       = MC_NEVER;
+    all_done = 1'b1;
+    snapshot = chip.worlds;
+    foreach (snapshot[w]) begin
+      dmp_mc_world world = snapshot[w];
+      if (world.next_event > e.serial) begin
+        if (world.outcomes.size() > 0 && world.outcomes[world.outcomes.size()-1].dec_lo < lo)
+          lo = world.outcomes[world.outcomes.size()-1].dec_lo;
+        continue;
+      end
+      if (!(world.dirty || now >= world.retry_at)) begin
+        all_done = 1'b0;
+        if (world.early_lo < lo) lo = world.early_lo;
+        continue;
+      end
+      evaluate_world(chip, world, e, 1'b0);
+      if (world.early_lo < lo) lo = world.early_lo;
+      if (world.found.size() == 0) begin
+        all_done = 1'b0;
+        continue;
+      end
+      if (world.found.size() > 1) begin
+        undecided_decisions++;
+        if (trace) begin
+          $display("model: cycle %0d: chip %0d event %0d (ID %0d) undecided:", now, chip.chip, e.serial, e.id);
+          foreach (world.found[k]) $display("model:   %s", world.found[k].text());
+        end
+        for (int k = 1; k < world.found.size(); k++) begin
+          dmp_mc_world other;
+          other        = world.copy();
+          other.serial = ++world_serial;
+          other.origin = $sformatf("event %0d decided as %s", e.serial, outcome_name(world.found[k].kind));
+          apply(other, e, world.found[k]);
+          add_world(chip, other);
+        end
+      end
+      apply(world, e, world.found[0]);
+    end
+    e.chip_done[chip.chip] = all_done;
+    return lo;
+  endfunction
+
+  // Fills world.found with the distinct outcomes once every reading is
+  // decided, or leaves it empty; early_only looks at the early start only.
+  function void evaluate_world(dmp_mc_chip_model chip, dmp_mc_world world, dmp_mc_event e, bit early_only);
+    longint retry_min;
+    bit     pending;
+    world.found    = {};
+    world.early_lo = MC_NEVER;
+    retry_min      = MC_NEVER;
+    pending        = 1'b0;
+    for (int combo = 0; combo < 16; combo++) begin
+      dmp_mc_outcome result;
+      longint        retry;
+      bit            known;
+      if (early_only && combo[0]) continue;
+      result = evaluate(chip, world, e, combo, retry);
+      if (result == null) begin
+        pending = 1'b1;
+        if (retry < retry_min) retry_min = retry;
+        if (!combo[0] && retry < world.early_lo) world.early_lo = retry;
+        continue;
+      end
+      if (!combo[0] && result.dec_lo < world.early_lo) world.early_lo = result.dec_lo;
+      known = 1'b0;
+      foreach (world.found[k]) begin
+        if (world.found[k].same(result)) begin
+          known = 1'b1;
+          if (result.dec_lo < world.found[k].dec_lo) world.found[k].dec_lo = result.dec_lo;
+          if (result.dec_hi > world.found[k].dec_hi) world.found[k].dec_hi = result.dec_hi;
+          foreach (result.pop_lo[p])
+            if (result.pop_lo[p] < world.found[k].pop_lo[p]) world.found[k].pop_lo[p] = result.pop_lo[p];
+        end
+      end
+      if (!known) world.found.push_back(result);
+    end
+    world.dirty    = 1'b0;
+    world.retry_at = retry_min;
+    if (pending || early_only) world.found = {};
+  endfunction
+
+  function void apply(dmp_mc_world world, dmp_mc_event e, dmp_mc_outcome result);
+    for (int k = 0; k < result.consumed; k++) begin
+      int index;
+      index                       = world.head + k;
+      world.taken_by[index]       = e.serial;
+      world.leave_lo[index]       = result.pop_lo.size() > k ? result.pop_lo[k] : result.dec_lo;
+      world.leave_fixed_hi[index] = MC_NEVER;
+    end
+    world.head      += result.consumed;
+    world.next_event = e.serial + 1;
+    world.dirty      = 1'b1;
+    world.retry_at   = MC_NEVER;
+    for (int k = 0; k < result.stale; k++)
+      world.count[CNT_STALE].step(result.pop_lo.size() > 0 ? result.pop_lo[0] : result.dec_lo, MC_NEVER, e.serial);
+    if (result.kind == OUT_MISSING) world.count[CNT_MISSING].step(result.dec_lo, MC_NEVER, e.serial);
+    if (result.kind == OUT_LATE) world.count[CNT_LATE].step(result.dec_lo, MC_NEVER, e.serial);
+    world.outcomes.push_back(result);
+  endfunction
+
+  // A chip left out of an event is emptied in the cycle after it starts.
+  function void flush(dmp_mc_chip_model chip, dmp_mc_event e);
+    dmp_mc_outcome none;
+    none          = new();
+    none.serial   = e.serial;
+    none.kind     = OUT_NONE;
+    none.dec_lo   = e.s_lo;
+    none.dec_hi   = e.s_hi;
+    foreach (chip.worlds[w]) begin
+      dmp_mc_world world = chip.worlds[w];
+      for (int i = world.head; i < world.entries.size(); i++) begin
+        if (world.entries[i].close_cycle > e.s_hi + 1 && world.entries[i].close_cycle != MC_NEVER) break;
+        world.taken_by[i]       = e.serial;
+        world.leave_lo[i]       = e.s_lo + 1;
+        world.leave_fixed_hi[i] = e.s_hi + 1;
+        world.head              = i + 1;
+        cover_flush++;
+      end
+      world.next_event = e.serial + 1;
+      world.outcomes.push_back(none);
+      world.dirty = 1'b1;
+    end
+    e.chip_done[chip.chip] = 1'b1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Counters
+  // ---------------------------------------------------------------------------
+  function void chip_count_bounds(int c, int field, longint x, output longint sure, output longint possible);
+    sure     = MC_NEVER;
+    possible = -1;
+    foreach (chips[c].worlds[w]) begin
+      longint s;
+      longint p;
+      chips[c].worlds[w].count[field].bounds(x, this, s, p);
+      if (s < sure) sure = s;
+      if (p > possible) possible = p;
+    end
+  endfunction
+
+  function void chip_count_clear(int c, int field, longint at);
+    foreach (chips[c].worlds[w]) chips[c].worlds[w].count[field].clear(at, this);
+  endfunction
+
+  function int worlds_total();
+    int n;
+    n = 0;
+    foreach (chips[c]) n += chips[c].worlds.size();
+    return n;
+  endfunction
+endclass
