@@ -171,13 +171,14 @@ trigger's readout.
 
 The chip buffer holds each fragment exactly as its chip block will be sent.
 The first word of a fragment is reserved when the fragment opens. Each
-type-2 header is stored as it arrived, followed by the records of its
-crossing. When the crossing ends (at the next header, at a close or at a
-loss of lock), its stored header is rewritten with the crossing's record
-count (0 to 255) in place of TRIG_ID. When the fragment closes, the reserved
-word is written with the fields below, and a descriptor of the fragment
-(its TRIG_ID and its length in words) enters the chip's descriptor queue of
-16 entries.
+type-2 header is given the next word as it arrives, followed by the records
+of its crossing. When the crossing ends (at the next header, at a close or
+at a loss of lock), the header is written there as it arrived, with the
+crossing's record count (0 to 255) in place of TRIG_ID. When the fragment
+closes, the reserved word is written with the fields below, and a descriptor
+of the fragment (its TRIG_ID and its length in words) enters the chip's
+descriptor queue of 16 entries. The merge's reads of a chip buffer wait
+while its receiver writes, so no word is read before it is written.
 
 .. table:: Reserved first word of a stored fragment
 
@@ -193,9 +194,12 @@ word is written with the fields below, and a descriptor of the fragment
    ======= ========== ================================================
 
 A crossing holds at most 255 records. Further records of that crossing are
-dropped and flag the fragment TRUNCATED, and the stored count stays 255. A
-type-3 fragment has no crossings. Its reserved word carries the type-3
-header's BCID and FIRST_WIN 0.
+dropped and flag the fragment TRUNCATED, and the stored count stays 255.
+Note that a fragment holds at most 256 words, its reserved word and first
+header included, so a crossing of more than 254 records meets a full buffer
+before this limit and the fragment is dropped whole (section 3.5). A type-3
+fragment has no crossings. Its reserved word carries the type-3 header's
+BCID and FIRST_WIN 0.
 
 3.4 Resync, lock and errors
 ---------------------------
@@ -208,8 +212,10 @@ discarded words, idle words excepted, are counted as resync discards.
 A word with ``i_chip_error`` is dropped, counted as a decode error and flags
 the open fragment CORRUPT. A word that arrives fewer than four cycles after
 the previous word of the same chip that passed this check is dropped and
-counted as a rate error, and nothing else is done with it. The rate check
-comes first, so a word is counted once.
+counted as a rate error, and nothing else is done with it. A word is
+counted once, by the first of the rate check, the decode check, resync and
+the protocol rules that drops it. A word dropped for a decode error ends a
+run of idle words, and a word dropped by the rate check does not.
 
 A type-1 (stream) header is a protocol error. It and every record after it
 are discarded and counted as protocol errors, up to the next type-2 or type-3
@@ -228,19 +234,23 @@ descriptor and without a count.
 ------------------------------------
 
 The chip buffer holds 256 words. A fragment is stored only if, when its
-first header arrives, the descriptor queue holds fewer than 15 entries, and
-only if the buffer has room for each of its words as it arrives. Otherwise
-the fragment is dropped whole, never word by word, because the payload is
+first header arrives, the descriptor queue holds fewer than 15 entries
+(counting the entry of a fragment that the same header closes), and only if
+the buffer has room for each of its words as it arrives. The first header
+needs room for two words, the reserved word and itself. Otherwise the
+fragment is dropped whole, never word by word, because the payload is
 described by counts: the write position returns to the fragment's start and
 the rest of the fragment is discarded. A dropped fragment steps the
 TRUNCATED count once.
 
 A dropped fragment leaves a drop entry in the descriptor queue in place of
 its descriptor, with its TRIG_ID. If the last entry of the queue is already
-a drop entry, that entry takes the new TRIG_ID instead. The sixteenth entry
-of the queue is kept for drop entries, so a drop always finds room. A drop
-entry stands for every fragment of the chip dropped since the entry before
-it, up to the one with its TRIG_ID. Nothing ever stalls a chip link.
+a drop entry and is not at the head, that entry takes the new TRIG_ID
+instead. A drop entry at the head is never changed, because the merge may be
+deciding on it. The sixteenth entry of the queue is kept for drop entries,
+so a drop always finds room. A drop entry stands for every fragment of the
+chip dropped since the entry before it, up to the one with its TRIG_ID.
+Nothing ever stalls a chip link.
 
 4. Triggers and Events
 ======================
@@ -599,6 +609,30 @@ A fragment's descriptor is visible to the merge at most 4 cycles after the
 cycle in which the word or condition that closes it is seen at the chip port
 (the next header, the last idle word of IDLE_CLOSE, the type-3 header, or
 ``i_chip_locked`` low). The other latencies of the block are given below.
+
+The latencies of a chip's receiver and buffer are listed below. A cycle
+counts from the cycle in which the word or condition is at the chip port,
+or in which the read is taken.
+
+.. table:: Receiver and chip buffer latencies
+
+   ================================================ ========================
+   From                                             To, cycles later
+   ================================================ ========================
+   word or condition that closes a fragment         descriptor visible, 2
+   header that closes a fragment and forms a        second descriptor
+   type-3 fragment                                  visible, 3
+   chip word                                        counter event, 2
+   chip buffer read taken                           read data valid, 1
+   ================================================ ========================
+
+A chip buffer takes a read in a cycle in which its receiver does not write,
+no skip is waiting and a word of a handed-over fragment is unread. A
+receiver writes at most three words for a chip word and two for a loss of
+lock, one a cycle, from the second cycle after it. A skip moves the read
+position in the first cycle without a receiver write. A flush applies from
+its own cycle, and a chip word seen in the cycle before a flush is discarded
+without a count.
 
 The merge examines every enabled chip in each cycle from the cycle after an
 event starts until the chip is decided. A decision in a cycle uses the
