@@ -14,10 +14,10 @@ class dmp_mc_link_model;
   } phase_e;
 
   // latest cycle, after a return word at the port, of the sender's step
-  localparam int STEP_LATENCY  = 8;
-  // earliest cycle, before a frame is offered, from which it may count as sent
-  localparam int OFFER_LEAD    = 16;
-  localparam longint LATER     = 64'h3FFF_FFFF_FFFF_FFFF;
+  localparam int     STEP_LATENCY = 8;
+  // cycles by which the first read of a frame may go before its offer
+  localparam int     OFFER_LEAD   = 16;
+  localparam int     STEP_HISTORY = 512;
 
   dmp_mc_link_settings settings;
 
@@ -25,14 +25,17 @@ class dmp_mc_link_model;
   int     released;
   int     next_new = 1;
   bit     replaying;
-  bit     quiet_restart_ack;
+  longint last_offer_cycle;
 
-  // replay timer, started between early and late
+  // a release during a replay, and the frames sent again after it
+  longint release_cycle = -1;
+  int     release_grace;
+
+  // replay timer, restarted between early and late
   bit     timer_running;
   longint timer_early;
   longint timer_late;
   bit     timeout_maybe;
-  bit     timer_on_done;
 
   // rewinds in a row without a release
   longint rewinds_lo;
@@ -47,6 +50,9 @@ class dmp_mc_link_model;
   bit     up_hi;
   string  unsure[$];
 
+  // cycles in which the link stepped, latest last
+  longint steps[$];
+
   // cover points
   longint cover_nak_in_replay;
   longint cover_ack_in_replay;
@@ -56,6 +62,8 @@ class dmp_mc_link_model;
   longint cover_link_fail;
   longint cover_return_ignored;
   longint cover_return_bad;
+  longint cover_quiet_return;
+  longint cover_restart_ack_up;
   int     errors;
 
   function new(dmp_mc_link_settings settings);
@@ -72,26 +80,38 @@ class dmp_mc_link_model;
     if (unsure.size() < 1000) unsure.push_back(what);
   endfunction
 
-  function void count(int field, bit sure = 1'b1);
+  function void stepped(longint cycle);
+    steps.push_back(cycle);
+    if (steps.size() > STEP_HISTORY) void'(steps.pop_front());
+  endfunction
+
+  // no step within span cycles of x
+  function bit steady(longint x, int span);
+    foreach (steps[i]) if (steps[i] >= x - span && steps[i] <= x + span) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function void count(int field, longint cycle, bit sure = 1'b1);
     if (sure) count_lo[field]++;
     count_hi[field]++;
+    stepped(cycle);
   endfunction
 
   function void reset();
-    phase             = PHASE_QUIET;
-    released          = 0;
-    next_new          = 1;
-    replaying         = 1'b0;
-    quiet_restart_ack = 1'b0;
-    timer_running     = 1'b0;
-    timeout_maybe     = 1'b0;
-    timer_on_done     = 1'b0;
-    rewinds_lo        = 0;
-    rewinds_hi        = 0;
-    fail_lo           = 1'b0;
-    fail_hi           = 1'b0;
-    up_lo             = 1'b0;
-    up_hi             = 1'b0;
+    phase         = PHASE_QUIET;
+    released      = 0;
+    next_new      = 1;
+    replaying     = 1'b0;
+    release_cycle = -1;
+    release_grace = 0;
+    timer_running = 1'b0;
+    timeout_maybe = 1'b0;
+    rewinds_lo    = 0;
+    rewinds_hi    = 0;
+    fail_lo       = 1'b0;
+    fail_hi       = 1'b0;
+    up_lo         = 1'b0;
+    up_hi         = 1'b0;
     foreach (count_lo[f]) begin
       count_lo[f] = 0;
       count_hi[f] = 0;
@@ -107,38 +127,35 @@ class dmp_mc_link_model;
   // Frames at the uplink
   // ---------------------------------------------------------------------------
   function int header_offered(longint cycle, bit [31:0] header);
-    int seq;
+    int     seq;
+    longint read_from;
     seq = int'(header[7:0]);
+    stepped(cycle);
+    read_from        = (last_offer_cycle < cycle ? last_offer_cycle : cycle) - OFFER_LEAD;
+    last_offer_cycle = cycle;
 
     if (header[27]) begin
       if (phase == PHASE_UP) begin
         fail(cycle, "RESTART frame after its acknowledgement was taken");
       end else if (phase == PHASE_AWAIT) begin
-        count(LCNT_REPLAYS);
-        count(LCNT_TIMEOUTS);
+        count(LCNT_REPLAYS, cycle);
+        count(LCNT_TIMEOUTS, cycle);
         cover_restart_repeat++;
       end
-      if (!quiet_restart_ack) phase = PHASE_AWAIT;
+      phase = PHASE_AWAIT;
       return FRAME_RESTART;
     end
 
     if (phase != PHASE_UP) begin
-      if (quiet_restart_ack) begin
-        go_up();
-      end else begin
-        fail(cycle, $sformatf("data frame SEQ %0d before a RESTART acknowledgement", seq));
-        return FRAME_WRONG;
-      end
+      fail(cycle, $sformatf("data frame SEQ %0d before a RESTART acknowledgement", seq));
+      return FRAME_WRONG;
     end
 
     if (seq == next_new) begin
-      // the frame may count as sent from its offer or only once it is through
-      if (unacked() == 0) begin
-        start_timer(cycle - OFFER_LEAD, LATER);
-        timer_on_done = 1'b1;
-      end
+      // unacknowledged from the first read, some cycles before the offer
+      if (unacked() == 0) start_timer(read_from, cycle);
       next_new = seq_add(next_new, 1);
-      count(LCNT_FRAMES);
+      count(LCNT_FRAMES, cycle);
       replaying = 1'b0;
       if (unacked() > settings.window_bound)
         fail(cycle, $sformatf("data frame SEQ %0d makes %0d frames unacknowledged, LINK_WINDOW %0d",
@@ -147,34 +164,48 @@ class dmp_mc_link_model;
       return FRAME_NEW;
     end
     if (seq_distance(seq, next_new) >= 1 && seq_distance(seq, next_new) < LINK_SLOTS) begin
-      count(LCNT_REPLAYS);
+      count(LCNT_REPLAYS, cycle);
       replaying = seq_add(seq, 1) != next_new;
+      if (seq_distance(released, seq) == 0 || seq_distance(released, seq) > unacked()) released_again(cycle, seq);
       return FRAME_REPLAY;
     end
     fail(cycle, $sformatf("data frame SEQ %0d, neither new (%0d) nor among the last 63", seq, next_new));
     return FRAME_WRONG;
   endfunction
 
+  // After a release in a replay, sending goes on with the oldest frame still
+  // unacknowledged. The frame read before the sender took the release may
+  // still go out, so one such frame is let through.
+  function void released_again(longint cycle, int seq);
+    if (release_cycle >= 0 && cycle <= release_cycle + STEP_LATENCY) return;
+    if (release_grace > 0) begin
+      release_grace--;
+      return;
+    end
+    fail(cycle, $sformatf("frame SEQ %0d sent again after its release (oldest unacknowledged %0d)", seq,
+                          seq_add(released, 1)));
+  endfunction
+
   function void frame_done(longint cycle, dmp_mc_link_frame frame);
-    if (timer_on_done && timer_running) timer_late = cycle + STEP_LATENCY;
-    timer_on_done = 1'b0;
+    stepped(cycle);
   endfunction
 
   // ---------------------------------------------------------------------------
   // Return words at i_ret
   // ---------------------------------------------------------------------------
   function void go_up();
-    phase             = PHASE_UP;
-    quiet_restart_ack = 1'b0;
-    released          = 0;
-    next_new          = 1;
-    timer_running     = 1'b0;
-    rewinds_lo        = 0;
-    rewinds_hi        = 0;
+    phase         = PHASE_UP;
+    released      = 0;
+    next_new      = 1;
+    timer_running = 1'b0;
+    rewinds_lo    = 0;
+    rewinds_hi    = 0;
+    up_lo         = 1'b1;
+    up_hi         = 1'b1;
   endfunction
 
-  function void ignored(bit sure = 1'b1);
-    count(LCNT_IGNORED, sure);
+  function void ignored(longint cycle);
+    count(LCNT_IGNORED, cycle);
     cover_return_ignored++;
   endfunction
 
@@ -183,8 +214,9 @@ class dmp_mc_link_model;
     int distance;
     int outstanding;
 
+    stepped(cycle);
     if (error || !return_crc_good(word)) begin
-      count(LCNT_BAD_RETURNS);
+      count(LCNT_BAD_RETURNS, cycle);
       cover_return_bad++;
       return;
     end
@@ -193,24 +225,16 @@ class dmp_mc_link_model;
 
     case (phase)
       PHASE_QUIET: begin
-        // The datasheet leaves open whether the quiet time awaits the RESTART
-        // acknowledgement already.
-        ignored(1'b0);
-        maybe($sformatf("cycle %0d: %s in the quiet time", cycle, return_text(word)));
-        if (word[31:30] == RET_TYPE_RESTART) begin
-          quiet_restart_ack = 1'b1;
-          up_hi             = 1'b1;
-        end
+        // STATUS.LINK_UP reads "arrived since reset", so an acknowledgement
+        // in the quiet time may set it although the sender ignores it
+        ignored(cycle);
+        cover_quiet_return++;
+        if (word[31:30] == RET_TYPE_RESTART) up_hi = 1'b1;
         return;
       end
       PHASE_AWAIT: begin
-        if (word[31:30] == RET_TYPE_RESTART) begin
-          go_up();
-          up_lo = 1'b1;
-          up_hi = 1'b1;
-        end else begin
-          ignored();
-        end
+        if (word[31:30] == RET_TYPE_RESTART) go_up();
+        else ignored(cycle);
         return;
       end
       default: ;
@@ -225,45 +249,46 @@ class dmp_mc_link_model;
           released = seq;
           release_frames(cycle);
         end else begin
-          ignored();
+          ignored(cycle);
         end
       end
       RET_TYPE_NAK: begin
         if (distance >= 1 && distance <= outstanding) begin
-          count(LCNT_NAKS);
+          count(LCNT_NAKS, cycle);
           if (replaying) cover_nak_in_replay++;
           if (distance > 1) begin
             released = seq_add(seq, -1);
             release_frames(cycle);
-          end else if (timer_running) begin
-            // whether a rewind without a release restarts the timer is open
-            timer_late = cycle + STEP_LATENCY;
-            maybe($sformatf("cycle %0d: NAK(%0d) rewinds without a release", cycle, seq));
+          end else begin
+            rewinds_lo++;
+            rewinds_hi++;
+            fail_check(cycle);
+            if (unacked() > 0) start_timer(cycle, cycle + STEP_LATENCY);
           end
-          rewinds_hi++;
-          fail_check(cycle);
+          release_cycle = cycle;
+          release_grace = 1;
         end else begin
-          ignored();
+          ignored(cycle);
         end
       end
       RET_TYPE_RESTART: begin
-        ignored(1'b0);
-        maybe($sformatf("cycle %0d: RESTART acknowledgement after the link came up", cycle));
+        cover_restart_ack_up++;
+        ignored(cycle);
       end
-      default: ignored();
+      default: ignored(cycle);
     endcase
   endfunction
 
   function void release_frames(longint cycle);
     rewinds_lo    = 0;
     rewinds_hi    = 0;
-    timeout_maybe = 1'b0;
+    release_cycle = cycle;
+    release_grace = 1;
     if (unacked() > 0) start_timer(cycle, cycle + STEP_LATENCY);
     else timer_running = 1'b0;
   endfunction
 
   function void start_timer(longint early, longint late);
-    timer_on_done = 1'b0;
     timer_running = 1'b1;
     timer_early   = early;
     timer_late    = late;
@@ -281,12 +306,14 @@ class dmp_mc_link_model;
       timeout_maybe = 1'b1;
       count_hi[LCNT_TIMEOUTS]++;
       rewinds_hi++;
+      stepped(cycle);
       fail_check(cycle);
     end
     if (cycle >= timer_late + settings.replay_timeout) begin
       count_lo[LCNT_TIMEOUTS]++;
       rewinds_lo++;
       cover_timeout_rewind++;
+      stepped(cycle);
       timer_early  += settings.replay_timeout;
       timer_late   += settings.replay_timeout + 2;
       timeout_maybe = 1'b0;
@@ -295,20 +322,27 @@ class dmp_mc_link_model;
   endfunction
 
   function void fail_check(longint cycle);
-    if (rewinds_lo == settings.replay_limit && !fail_lo) begin
+    if (rewinds_lo >= settings.replay_limit && !fail_lo) begin
       fail_lo = 1'b1;
       cover_link_fail++;
+      stepped(cycle);
     end
-    if (rewinds_hi >= settings.replay_limit) fail_hi = 1'b1;
+    if (rewinds_hi >= settings.replay_limit && !fail_hi) begin
+      fail_hi = 1'b1;
+      stepped(cycle);
+    end
   endfunction
 
   // ---------------------------------------------------------------------------
   // Register writes, in force from the next cycle
   // ---------------------------------------------------------------------------
+  // Whether LINK_FAIL is set again by the rewinds after the REPLAY_LIMIT-th
+  // is open, so a clear while they go on leaves a range.
   function void written(int unsigned addr, int unsigned data);
     if (addr == LINK_ADDR_STATUS && data[0]) begin
       fail_lo = 1'b0;
-      fail_hi = rewinds_hi > settings.replay_limit;
+      fail_hi = rewinds_hi >= settings.replay_limit;
+      if (fail_hi) maybe("LINK_FAIL cleared while the rewinds in a row reach REPLAY_LIMIT");
     end
     if (addr >= LINK_ADDR_COUNT && addr < LINK_ADDR_COUNT + 4 * (LINK_COUNTERS - 1)) begin
       count_lo[(addr - LINK_ADDR_COUNT) / 4] = 0;
@@ -319,7 +353,6 @@ class dmp_mc_link_model;
   // ---------------------------------------------------------------------------
   // Checks of values read over APB
   // ---------------------------------------------------------------------------
-  // Returns 1 where the value lies outside what the model allows.
   function bit counter_wrong(int field, longint value);
     return value < count_lo[field] || value > count_hi[field];
   endfunction
@@ -334,8 +367,12 @@ class dmp_mc_link_model;
     return 1'b0;
   endfunction
 
+  function bit exact(int field);
+    return count_lo[field] == count_hi[field];
+  endfunction
+
   function string range_text(int field);
-    if (count_lo[field] == count_hi[field]) return $sformatf("%0d", count_lo[field]);
+    if (exact(field)) return $sformatf("%0d", count_lo[field]);
     return $sformatf("%0d to %0d", count_lo[field], count_hi[field]);
   endfunction
 

@@ -8,6 +8,8 @@ class dmp_mc_link_receiver;
 
   int     ack_interval = 8;
   int     ack_delay    = 64;
+  // a DAQ end that keeps its pending ACK over a RESTART, against the rule
+  bit     keep_ack_at_restart;
 
   // state of the DAQ end
   int     expected = 1;
@@ -28,6 +30,8 @@ class dmp_mc_link_receiver;
   longint frames_cut;
   longint frames_ahead;
   longint frames_behind;
+  int     farthest_behind;
+  int     farthest_ahead;
   longint frames_delivered;
   longint restarts;
   longint acks;
@@ -97,7 +101,7 @@ class dmp_mc_link_receiver;
       answer(RET_TYPE_RESTART, 0, cycle);
       expected           = 1;
       nak_armed          = 1'b1;
-      unacked_deliveries = 0;
+      if (!keep_ack_at_restart) unacked_deliveries = 0;
       expected_epoch     = frame.epoch;
       expected_number    = 1;
       restart_marks.push_back(words_delivered);
@@ -110,10 +114,12 @@ class dmp_mc_link_receiver;
       deliver(frame, cycle);
     end else if (distance <= LINK_SEQ_VALUES / 2) begin
       frames_behind++;
+      if (distance > farthest_behind) farthest_behind = distance;
       acks_behind++;
       acknowledge(RET_TYPE_ACK, cycle);
     end else begin
       frames_ahead++;
+      if (LINK_SEQ_VALUES - distance > farthest_ahead) farthest_ahead = LINK_SEQ_VALUES - distance;
       discard(cycle);
     end
   endfunction
@@ -156,6 +162,7 @@ class dmp_mc_link_receiver;
     $display("%s receiver: frames %0d (delivered %0d, behind %0d, ahead %0d, bad %0d, cut %0d, RESTART %0d), words %0d",
              name, frames_in, frames_delivered, frames_behind, frames_ahead, frames_bad, frames_cut,
              restarts, words_delivered);
+    $display("%s receiver: farthest behind %0d, farthest ahead %0d", name, farthest_behind, farthest_ahead);
     $display("%s receiver: ACK %0d (for frames behind %0d, after ACK_DELAY %0d), NAK %0d, RESTART acknowledgements %0d",
              name, acks, acks_behind, delay_acks, naks, restart_acks);
   endfunction

@@ -51,6 +51,14 @@ class dmp_mc_link_sink;
   longint    shortest_restart_gap = -1;
   longint    longest_restart_gap;
   longint    first_valid_after_reset = -1;
+
+  // gaps with ready high, inside frames and between frames of one replay
+  longint    inside_gap;
+  longint    longest_inside_gap;
+  longint    longest_replay_gap = -1;
+  longint    last_done_cycle = -1;
+  int        last_done_seq = -1;
+  bit        last_done_replay;
   int        errors;
 
   function new(dmp_mc_link_rng rng, dmp_mc_link_settings settings, dmp_mc_link_model model,
@@ -107,6 +115,7 @@ class dmp_mc_link_sink;
         foreach (by_seq[s]) by_seq[s] = null;
       end
       cycle_out     = 0;
+      last_done_replay = 1'b0;
       prev_checked  = 1'b0;
       header_seen   = 1'b0;
       first_valid_after_reset = -1;
@@ -151,6 +160,13 @@ class dmp_mc_link_sink;
 
     if (valid && ready) word_in(cycle, data, first, last);
 
+    if (current != null && !valid && ready) begin
+      inside_gap++;
+      if (inside_gap > longest_inside_gap) longest_inside_gap = inside_gap;
+    end else begin
+      inside_gap = 0;
+    end
+
     prev_checked = 1'b1;
     prev_valid   = valid;
     prev_ready   = ready;
@@ -181,6 +197,9 @@ class dmp_mc_link_sink;
                             header[12:8], settings.frame_max_bound));
     end
     offered_kind = model.header_offered(cycle, header);
+    if (offered_kind == FRAME_REPLAY && last_done_replay && header[7:0] == 8'(last_done_seq + 1) &&
+        cycle - last_done_cycle - 1 > longest_replay_gap && pattern.size() == 1 && pattern[0])
+      longest_replay_gap = cycle - last_done_cycle - 1;
   endfunction
 
   function void word_in(longint cycle, bit [31:0] data, bit first, bit last);
@@ -241,6 +260,9 @@ class dmp_mc_link_sink;
     end
     model.frame_done(cycle, frame);
     channel.send_frame(frame.copy(), cycle);
+    last_done_cycle  = cycle;
+    last_done_seq    = seq;
+    last_done_replay = frame.replay;
   endfunction
 
   function void report(string name);

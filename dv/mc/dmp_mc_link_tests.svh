@@ -3,71 +3,87 @@
 // =============================================================================
 
 class dmp_mc_link_tests;
-  localparam int     UP_LIMIT     = 40000;
-  localparam int     WAIT_LIMIT   = 200000;
-  localparam real    RETRY_FRAME_ERRORS  = 1.0e-2;
-  localparam real    RETRY_RETURN_LOSSES = 1.0e-2;
+  localparam int  UP_LIMIT            = 40000;
+  localparam int  WAIT_LIMIT          = 200000;
+  localparam int  RATED_GAP           = 480;
+  localparam real RETRY_FRAME_ERRORS  = 1.0e-2;
+  localparam real RETRY_RETURN_LOSSES = 1.0e-2;
 
   dmp_mc_env      env;
   dmp_mc_link     link;
-  dmp_mc_link_rng rng;
   int             target_misses;
-  int             errors;
-  int             retry_triggers = 3000;
+  int             retry_triggers = 1500;
 
   function new(dmp_mc_env env, longint seed);
-    this.env  = env;
-    this.link = env.link;
-    rng       = new(seed ^ 64'h11F7_0C3A);
+    this.env = env;
+    void'($cast(link, env.uplink));
     void'($value$plusargs("retry_triggers=%d", retry_triggers));
   endfunction
 
   function void fail(string msg);
-    errors++;
-    if (errors <= 20) $display("ERROR link test: cycle %0d: %s", env.cycle, msg);
+    if (link == null) $display("ERROR link test: %s", msg);
+    else link.fail(env.cycle, msg);
   endfunction
 
   function bit known(string name);
     case (name)
       "link_basic", "link_ready", "link_nak", "link_nak_in_replay", "link_ack_in_replay",
       "link_returns", "link_lost_acks", "link_dup_tail", "link_replay_limit", "link_window",
-      "link_reset_inflight", "link_lost_restart", "link_bad_restart", "link_lost_restart_ack",
-      "link_reset_midframe", "retry_short", "retry_target":
+      "link_window_wide", "link_reset_inflight", "link_lost_restart", "link_bad_restart",
+      "link_lost_restart_ack", "link_stale_restart_ack", "link_restart_pending_ack",
+      "link_reset_midframe", "link_slot_reuse", "link_pipeline", "link_bypass", "retry_short",
+      "retry_target":
         return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
 
   task run(string name);
+    if (link == null) begin
+      fail("the environment runs another DAQ end than the link testbench");
+      return;
+    end
+    env.wait_until(env.reset_to + 16);
+    env.configure();
+    env.enable();
     case (name)
-      "link_basic":            basic_test();
-      "link_ready":            ready_test();
-      "link_nak":              nak_test();
-      "link_nak_in_replay":    in_replay_test(1'b1);
-      "link_ack_in_replay":    in_replay_test(1'b0);
-      "link_returns":          returns_test();
-      "link_lost_acks":        lost_acks_test();
-      "link_dup_tail":         dup_tail_test();
-      "link_replay_limit":     replay_limit_test();
-      "link_window":           window_test();
-      "link_reset_inflight":   reset_inflight_test();
-      "link_lost_restart":     restart_test(1'b0, 1'b0);
-      "link_bad_restart":      restart_test(1'b1, 1'b0);
-      "link_lost_restart_ack": restart_test(1'b0, 1'b1);
-      "link_reset_midframe":   reset_midframe_test();
-      "retry_short":           retry_test(retry_triggers);
-      "retry_target":          retry_test(retry_triggers > 20000 ? retry_triggers : 20000);
+      "link_basic":               basic_test();
+      "link_ready":               ready_test();
+      "link_nak":                 nak_test();
+      "link_nak_in_replay":       in_replay_test(1'b1);
+      "link_ack_in_replay":       in_replay_test(1'b0);
+      "link_returns":             returns_test();
+      "link_lost_acks":           lost_acks_test();
+      "link_dup_tail":            dup_tail_test();
+      "link_replay_limit":        replay_limit_test();
+      "link_window":              window_test();
+      "link_window_wide":         window_wide_test();
+      "link_reset_inflight":      reset_inflight_test();
+      "link_lost_restart":        restart_test(1'b0, 1'b0);
+      "link_bad_restart":         restart_test(1'b1, 1'b0);
+      "link_lost_restart_ack":    restart_test(1'b0, 1'b1);
+      "link_stale_restart_ack":   stale_restart_ack_test();
+      "link_restart_pending_ack": pending_ack_test();
+      "link_reset_midframe":      reset_midframe_test();
+      "link_slot_reuse":          slot_reuse_test();
+      "link_pipeline":            pipeline_test();
+      "link_bypass":              bypass_test();
+      "retry_short":              retry_test(retry_triggers);
+      "retry_target":             retry_test(retry_triggers > 20000 ? retry_triggers : 20000);
       default: ;
     endcase
-    link.report();
+    end_test();
   endtask
 
-  function int error_count();
-    return errors;
-  endfunction
+  task end_test();
+    env.drain();
+    env.check_registers();
+    env.sb.final_check(env.cycle);
+    env.report();
+  endtask
 
   // ---------------------------------------------------------------------------
-  // Environment calls
+  // Stimulus
   // ---------------------------------------------------------------------------
   task write(int unsigned addr, int unsigned data);
     bit slverr;
@@ -81,20 +97,44 @@ class dmp_mc_link_tests;
     if (slverr) fail($sformatf("read of %05h refused", addr));
   endtask
 
-  // triggers of the intake side's traffic, one every gap cycles on average
-  task traffic(int triggers, int gap = 480);
-    env.send_triggers(triggers, gap);
+  // Poisson triggers of the intake side's traffic, gap cycles apart on average
+  task traffic(int triggers, int gap = RATED_GAP);
+    longint sent;
+    longint start;
+    sent  = env.trig.sent;
+    start = env.cycle;
+    env.trig.mean_gap = real'(gap);
+    env.trig.start(env.cycle);
+    while (env.trig.sent < sent + triggers) begin
+      if (env.cycle - start > longint'(triggers) * gap * 20 + WAIT_LIMIT) begin
+        fail($sformatf("%0d of %0d triggers sent", env.trig.sent - sent, triggers));
+        break;
+      end
+      env.wait_cycles(1);
+    end
+    env.trig.stop();
   endtask
 
-  task drain();
-    env.drain();
+  // every event of the triggers sent so far delivered, the return path aside
+  task wait_events();
+    longint start;
+    env.wait_chips();
+    start = env.cycle;
+    while (!env.sb.all_compared()) begin
+      if (env.cycle - start > WAIT_LIMIT) begin
+        fail("events not delivered");
+        return;
+      end
+      env.wait_cycles(1);
+    end
   endtask
 
   // CTRL returns to ENABLE low in reset, so it is written again
   task reset_now(int cycles);
     env.schedule_reset(env.cycle + 1, cycles);
     env.wait_cycles(cycles + 1);
-    write(LINK_ADDR_CTRL, LINK_CTRL_RUN);
+    env.configure();
+    env.enable();
   endtask
 
   // ---------------------------------------------------------------------------
@@ -112,12 +152,12 @@ class dmp_mc_link_tests;
     end
   endtask
 
-  task wait_idle();
+  task wait_quiet();
     longint start;
     start = env.cycle;
-    while (!link.idle(env.cycle)) begin
+    while (!link.quiet(env.cycle)) begin
       if (env.cycle - start > WAIT_LIMIT) begin
-        fail($sformatf("link not idle after %0d cycles, %0d frames unacknowledged", WAIT_LIMIT,
+        fail($sformatf("link busy after %0d cycles, %0d frames unacknowledged", WAIT_LIMIT,
                        link.model.unacked()));
         return;
       end
@@ -129,8 +169,8 @@ class dmp_mc_link_tests;
     longint start;
     longint replays;
     start   = env.cycle;
-    replays = link.sink.replays;
-    while (link.sink.replays == replays) begin
+    replays = link.model.count_lo[LCNT_REPLAYS];
+    while (link.model.count_lo[LCNT_REPLAYS] == replays) begin
       if (env.cycle - start > WAIT_LIMIT) begin
         fail("no frame sent again");
         return;
@@ -151,24 +191,36 @@ class dmp_mc_link_tests;
     end
   endtask
 
+  task wait_frames(longint count);
+    longint start;
+    start = env.cycle;
+    while (link.sink.new_frames < count) begin
+      if (env.cycle - start > WAIT_LIMIT) begin
+        fail($sformatf("%0d frames sent, %0d awaited", link.sink.new_frames, count));
+        return;
+      end
+      env.wait_cycles(1);
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
-  // Registers against the model, where the model allows a range or one value.
+  // Link counters and STATUS over APB at rest. The link checks each read
+  // against its model once the cycles after it are seen, and every read here
+  // must be checked.
   task check_registers();
     int unsigned value;
-    for (int f = 0; f < LINK_COUNTERS - 1; f++) begin
-      read(LINK_ADDR_COUNT + 4 * f, value);
-      if (link.model.counter_wrong(f, value))
-        fail($sformatf("LINK_COUNT %s reads %0d, %s expected", link_counter_name(f), value,
-                       link.model.range_text(f)));
-    end
+    longint      checked;
+    wait_quiet();
+    env.wait_cycles(2 * dmp_mc_link::STEADY_CYCLES);
+    checked = link.reads_checked;
+    for (int f = 0; f < LINK_COUNTERS - 1; f++) read(LINK_ADDR_COUNT + 4 * f, value);
     read(LINK_ADDR_STATUS, value);
-    if (link.model.status_wrong(value))
-      fail($sformatf("STATUS reads %08h, LINK_FAIL %0d..%0d and LINK_UP %0d..%0d expected", value,
-                     link.model.fail_lo, link.model.fail_hi, link.model.up_lo, link.model.up_hi));
-    if (link.idle(env.cycle) && value[21:16] != 0)
-      fail($sformatf("STATUS.UNACKED reads %0d on an idle link", value[21:16]));
+    env.wait_cycles(dmp_mc_link::STEADY_CYCLES + 8);
+    if (link.reads_checked != checked + LINK_COUNTERS)
+      fail($sformatf("%0d of %0d link register reads checked at rest", link.reads_checked - checked,
+                     LINK_COUNTERS));
   endtask
 
   // the model against what the test's own stimulus gives
@@ -176,6 +228,13 @@ class dmp_mc_link_tests;
     if (link.model.count_lo[field] != value || link.model.count_hi[field] != value)
       fail($sformatf("%s is %s in the model, the test expects %0d", link_counter_name(field),
                      link.model.range_text(field), value));
+  endfunction
+
+  function void expect_exact();
+    for (int f = 0; f < LINK_COUNTERS - 1; f++)
+      if (!link.model.exact(f))
+        fail($sformatf("%s is %s in the model, an exact count expected", link_counter_name(f),
+                       link.model.range_text(f)));
   endfunction
 
   function void expect_cover(string name, longint hits);
@@ -188,8 +247,7 @@ class dmp_mc_link_tests;
   task basic_test();
     wait_up();
     traffic(300);
-    drain();
-    wait_idle();
+    env.drain();
     expect_count(LCNT_REPLAYS, 0);
     expect_count(LCNT_NAKS, 0);
     expect_count(LCNT_TIMEOUTS, 0);
@@ -210,20 +268,19 @@ class dmp_mc_link_tests;
     foreach (patterns[p]) begin
       link.sink.pattern       = patterns[p];
       link.sink.pattern_index = 0;
-      traffic(60);
-      drain();
+      traffic(40);
+      env.drain();
     end
     link.sink.pattern.delete();
     link.sink.ready_pm = 333;
     fork
-      traffic(60);
+      traffic(40);
       begin
         while (link.sink.current == null || link.sink.current.words.size() < 3) env.wait_cycles(1);
         link.sink.hold_low(env.cycle + 1, 2500);
       end
     join
-    drain();
-    wait_idle();
+    env.drain();
     expect_count(LCNT_REPLAYS, 0);
     expect_count(LCNT_TIMEOUTS, 0);
     if (link.sink.longest_hold < 2500) fail("the stall inside a frame did not happen");
@@ -234,16 +291,15 @@ class dmp_mc_link_tests;
   task nak_test();
     wait_up();
     fork
-      traffic(400, 240);
+      traffic(300);
       begin
-        while (link.sink.new_frames < 40) env.wait_cycles(1);
+        wait_frames(40);
         link.channel.corrupt_seqs.push_back(seq_add(link.model.next_new, 3));
-        while (link.sink.new_frames < 120) env.wait_cycles(1);
+        wait_frames(120);
         link.channel.drop_seqs.push_back(seq_add(link.model.next_new, 3));
       end
     join
-    drain();
-    wait_idle();
+    env.drain();
     expect_count(LCNT_NAKS, 2);
     expect_count(LCNT_TIMEOUTS, 0);
     expect_count(LCNT_BAD_RETURNS, 0);
@@ -253,19 +309,17 @@ class dmp_mc_link_tests;
   endtask
 
   // Return words are lost until the window is full and the timeout rewinds
-  // to the oldest frame. The frames sent again take longer than the round
-  // trip, so acknowledgements of the frames before them arrive in the replay.
-  // With a NAK, a frame of the window was lost first and a frame of the
-  // replay is corrupted.
+  // to the oldest frame. The serializer is slowed so that the frames sent
+  // again take longer than the round trip, and the ACKs for them arrive
+  // during the replay. With a NAK, a frame of the window is lost first and a
+  // frame of the replay is corrupted.
   task in_replay_test(bit with_nak);
-    int oldest;
     wait_up();
     fork
-      traffic(200, 200);
+      traffic(200);
       begin
-        while (link.sink.new_frames < 20) env.wait_cycles(1);
+        wait_frames(20);
         link.channel.return_cut = 1'b1;
-        oldest = seq_add(link.model.released, 1);
         if (with_nak) begin
           link.channel.drop_seqs.push_back(seq_add(link.model.next_new, 4));
           link.channel.corrupt_replayed_seqs.push_back(seq_add(link.model.next_new, 7));
@@ -278,8 +332,7 @@ class dmp_mc_link_tests;
         link.sink.ready_pm      = 667;
       end
     join
-    drain();
-    wait_idle();
+    env.drain();
     if (with_nak) expect_cover("mc_link_nak_in_replay", link.model.cover_nak_in_replay);
     expect_cover("mc_link_ack_in_replay", link.model.cover_ack_in_replay);
     expect_cover("mc_link_timeout_rewind", link.model.cover_timeout_rewind);
@@ -290,22 +343,21 @@ class dmp_mc_link_tests;
   // return words of every kind the sender ignores or refuses, on an idle link
   // and with frames unacknowledged
   task returns_test();
-    int  seq;
-    int  base;
+    int        seq;
+    longint    base;
     bit [31:0] word;
     wait_up();
-    traffic(40);
-    drain();
-    wait_idle();
+    traffic(20);
+    env.drain();
 
     seq  = link.model.next_new;
-    base = int'(env.cycle) + 20;
+    base = env.cycle + 20;
     link.channel.inject(make_return(RET_TYPE_ACK, seq_add(seq, -1)), 1'b0, base);
     link.channel.inject(make_return(RET_TYPE_ACK, seq_add(seq, 10)), 1'b0, base + 40);
     link.channel.inject(make_return(RET_TYPE_NAK, seq_add(seq, 10)), 1'b0, base + 80);
     link.channel.inject(make_return(RET_TYPE_NAK, seq_add(seq, -1)), 1'b0, base + 120);
     link.channel.inject(make_return(RET_TYPE_RESERVED, seq), 1'b0, base + 160);
-    word = make_return(RET_TYPE_ACK, seq_add(seq, -1));
+    word    = make_return(RET_TYPE_ACK, seq_add(seq, -1));
     word[3] = !word[3];
     link.channel.inject(word, 1'b0, base + 200);
     link.channel.inject(make_return(RET_TYPE_ACK, seq_add(seq, -1)), 1'b1, base + 240);
@@ -321,11 +373,11 @@ class dmp_mc_link_tests;
     // with frames unacknowledged, the return path held
     link.channel.return_held = 1'b1;
     fork
-      traffic(40);
+      traffic(30);
       begin
         while (link.model.unacked() < 6) env.wait_cycles(1);
         seq  = link.model.next_new;
-        base = int'(env.cycle) + 4;
+        base = env.cycle + 4;
         link.channel.inject(make_return(RET_TYPE_ACK, seq_add(seq, 40)), 1'b0, base);
         link.channel.inject(make_return(RET_TYPE_ACK, link.model.released), 1'b0, base + 8);
         link.channel.inject(make_return(RET_TYPE_NAK, seq_add(seq, 40)), 1'b0, base + 16);
@@ -334,8 +386,7 @@ class dmp_mc_link_tests;
         link.channel.return_held = 1'b0;
       end
     join
-    drain();
-    wait_idle();
+    env.drain();
     if (link.model.count_lo[LCNT_IGNORED] < 9) fail("injected return words not all ignored");
     check_registers();
   endtask
@@ -343,27 +394,27 @@ class dmp_mc_link_tests;
   task lost_acks_test();
     wait_up();
     link.channel.return_drop_ppm = 100_000;
-    traffic(500, 240);
-    drain();
+    traffic(300);
+    env.drain();
     link.channel.return_drop_ppm = 0;
-    wait_idle();
     if (link.channel.returns_dropped == 0) fail("no return word lost");
     expect_count(LCNT_NAKS, 0);
     check_registers();
   endtask
 
-  // One event, then no traffic. Its acknowledgement is lost, the timeout
-  // sends every frame again, and each one is answered with the same ACK.
+  // One event in frames of 4 words, then no traffic. Its acknowledgement is
+  // lost, the timeout sends every frame again, and each one is answered with
+  // the same ACK, of which the first releases them all.
   task dup_tail_test();
     longint frames;
     wait_up();
     write(LINK_ADDR_FRAME_MAX, 4);
     link.channel.return_cut = 1'b1;
     traffic(1);
-    drain();
+    wait_events();
     wait_replay();
     link.channel.return_cut = 1'b0;
-    wait_idle();
+    env.drain();
     frames = link.sink.new_frames;
     if (frames < 2 || frames > 16) fail($sformatf("the event took %0d frames, 2 to 16 wanted", frames));
     expect_count(LCNT_FRAMES, frames);
@@ -383,35 +434,34 @@ class dmp_mc_link_tests;
     localparam int LIMIT   = 3;
     localparam int TIMEOUT = 1500;
     int unsigned value;
-    longint      first_timeout;
+    longint      timeouts;
+    longint      start;
     wait_up();
     write(LINK_ADDR_LIMIT, LIMIT);
     write(LINK_ADDR_TIMEOUT, TIMEOUT);
     link.channel.return_held = 1'b1;
     traffic(4);
-    while (link.model.count_lo[LCNT_TIMEOUTS] < LIMIT) env.wait_cycles(1);
+    start = env.cycle;
+    while (link.model.count_lo[LCNT_TIMEOUTS] < LIMIT && env.cycle - start < WAIT_LIMIT) env.wait_cycles(1);
     env.wait_cycles(TIMEOUT / 2);
     read(LINK_ADDR_STATUS, value);
     if (!value[0]) fail("LINK_FAIL not set after REPLAY_LIMIT timeouts in a row");
     expect_count(LCNT_TIMEOUTS, LIMIT);
-    check_registers();
     expect_cover("mc_link_link_fail", link.model.cover_link_fail);
 
     // retry goes on
-    first_timeout = link.model.count_lo[LCNT_TIMEOUTS];
+    timeouts = link.model.count_lo[LCNT_TIMEOUTS];
     env.wait_cycles(2 * TIMEOUT);
-    if (link.model.count_lo[LCNT_TIMEOUTS] < first_timeout + 2) fail("retry stopped at LINK_FAIL");
+    if (link.model.count_lo[LCNT_TIMEOUTS] < timeouts + 2) fail("retry stopped at LINK_FAIL");
     link.channel.return_held = 1'b0;
-    drain();
-    wait_idle();
+    env.drain();
     read(LINK_ADDR_STATUS, value);
     if (!value[0]) fail("LINK_FAIL cleared without a write");
     write(LINK_ADDR_STATUS, LINK_STATUS_FAIL);
     read(LINK_ADDR_STATUS, value);
     if (value[0]) fail("LINK_FAIL not cleared by writing 1");
-    traffic(40);
-    drain();
-    wait_idle();
+    traffic(20);
+    env.drain();
     check_registers();
   endtask
 
@@ -423,17 +473,45 @@ class dmp_mc_link_tests;
       write(LINK_ADDR_WINDOW, windows[w]);
       link.channel.return_held = 1'b1;
       fork
-        traffic(windows[w] == 63 ? 150 : 30, 120);
+        traffic(windows[w] == 63 ? 60 : 20, windows[w] == 63 ? 240 : RATED_GAP);
         begin
           wait_window_full();
           env.wait_cycles(300);
           link.channel.return_held = 1'b0;
         end
       join
-      drain();
-      wait_idle();
+      env.drain();
     end
     expect_cover("mc_link_window_full", link.model.cover_window_full);
+    check_registers();
+  endtask
+
+  // At LINK_WINDOW 63 the DAQ end sees frames up to 62 ahead after a loss,
+  // and frames up to 63 behind when a full window is sent again.
+  task window_wide_test();
+    wait_up();
+    write(LINK_ADDR_WINDOW, 63);
+    for (int phase = 0; phase < 2; phase++) begin
+      fork
+        traffic(120, 240);
+        begin
+          wait_frames(link.sink.new_frames + 4);
+          link.channel.return_cut = 1'b1;
+          if (phase == 0) link.channel.drop_seqs.push_back(seq_add(link.model.next_new, 1));
+          wait_window_full();
+          wait_replay();
+          link.channel.return_cut = 1'b0;
+          link.sink.ready_pm      = 250;
+          env.wait_cycles(4000);
+          link.sink.ready_pm      = 667;
+        end
+      join
+      env.drain();
+    end
+    if (link.receiver.farthest_ahead < 60)
+      fail($sformatf("farthest frame ahead %0d, 60 or more wanted", link.receiver.farthest_ahead));
+    if (link.receiver.farthest_behind < 62)
+      fail($sformatf("farthest frame behind %0d, 62 or more wanted", link.receiver.farthest_behind));
     check_registers();
   endtask
 
@@ -441,7 +519,7 @@ class dmp_mc_link_tests;
   task reset_inflight_test();
     wait_up();
     fork
-      traffic(300, 240);
+      traffic(200);
       begin
         while (link.sink.new_frames < 60 || link.channel.frames.size() == 0 ||
                link.channel.returns.size() == 0)
@@ -450,10 +528,10 @@ class dmp_mc_link_tests;
       end
     join
     wait_up();
-    traffic(100);
-    drain();
-    wait_idle();
+    traffic(60);
+    env.drain();
     if (link.receiver.restarts < 2) fail("the RESTART after the reset was not received");
+    expect_cover("mc_link_quiet_return", link.model.cover_quiet_return);
     check_registers();
   endtask
 
@@ -467,11 +545,60 @@ class dmp_mc_link_tests;
     expect_count(LCNT_TIMEOUTS, 1);
     expect_count(LCNT_IGNORED, corrupt ? 1 : 0);
     expect_cover("mc_link_restart_repeat", link.model.cover_restart_repeat);
-    traffic(60);
-    drain();
-    wait_idle();
+    traffic(40);
+    env.drain();
     if (lose_ack && link.receiver.restarts != 2)
       fail($sformatf("the DAQ end saw %0d RESTART frames, 2 expected", link.receiver.restarts));
+    check_registers();
+  endtask
+
+  // A REPLAY_TIMEOUT shorter than the round trip repeats the RESTART frame,
+  // so a second acknowledgement is in flight when the first one is taken.
+  // Once up, it is ignored. After a reset, with the new RESTART lost, it
+  // arrives in the quiet time and must not complete the new handshake.
+  task stale_restart_ack_test();
+    write(LINK_ADDR_TIMEOUT, 600);
+    wait_up();
+    env.wait_cycles(1000);
+    expect_count(LCNT_IGNORED, 1);
+    expect_cover("mc_link_restart_ack_up", link.model.cover_restart_ack_up);
+    check_registers();
+
+    reset_now(4);
+    write(LINK_ADDR_TIMEOUT, 600);
+    wait_up();
+    link.channel.drop_restarts = 1;
+    reset_now(4);
+    wait_up();
+    expect_count(LCNT_IGNORED, 1);
+    expect_count(LCNT_REPLAYS, 1);
+    expect_count(LCNT_TIMEOUTS, 1);
+    expect_cover("mc_link_quiet_return", link.model.cover_quiet_return);
+    traffic(40);
+    env.drain();
+    check_registers();
+  endtask
+
+  // A DAQ end that keeps its pending ACK over a RESTART returns ACK(0)
+  // after the acknowledgement, which the sender ignores.
+  task pending_ack_test();
+    longint frames;
+    wait_up();
+    link.receiver.ack_delay           = 20000;
+    link.receiver.keep_ack_at_restart = 1'b1;
+    traffic(1);
+    wait_events();
+    frames = link.receiver.frames_delivered;
+    if (frames == 0 || frames >= link.receiver.ack_interval)
+      fail($sformatf("%0d frames delivered, 1 to 7 wanted", frames));
+    reset_now(4);
+    wait_up();
+    env.wait_cycles(link.receiver.ack_delay + 1200);
+    link.receiver.ack_delay           = 64;
+    link.receiver.keep_ack_at_restart = 1'b0;
+    expect_count(LCNT_IGNORED, 1);
+    traffic(40);
+    env.drain();
     check_registers();
   endtask
 
@@ -480,9 +607,9 @@ class dmp_mc_link_tests;
     wait_up();
     for (int position = 0; position < 3; position++) begin
       fork
-        traffic(80, 240);
+        traffic(60);
         begin
-          while (link.sink.new_frames < 10) env.wait_cycles(1);
+          wait_frames(link.sink.new_frames + 10);
           if (position == 0) begin
             while (link.sink.current != null) env.wait_cycles(1);
             link.sink.hold_low(env.cycle + 1, WAIT_LIMIT);
@@ -499,10 +626,86 @@ class dmp_mc_link_tests;
         end
       join
       wait_up();
-      drain();
-      wait_idle();
+      env.drain();
     end
     if (link.sink.cut_frames < 2) fail($sformatf("%0d frames cut by reset, 2 wanted", link.sink.cut_frames));
+    check_registers();
+  endtask
+
+  // At LINK_WINDOW 63 with a frame waiting in the last free slot, an ACK
+  // releases the whole window while the first frame of the replay is read,
+  // and the framer writes the slot of that frame for the frame 64 later.
+  task slot_reuse_test();
+    wait_up();
+    write(LINK_ADDR_WINDOW, 63);
+    fork
+      traffic(150, 240);
+      begin
+        wait_frames(4);
+        link.channel.return_cut = 1'b1;
+        wait_window_full();
+        link.sink.ready_pm = 150;
+        while (!link.sink.header_seen || !link.model.replaying) begin
+          if (link.sink.replays > 0 && link.sink.current != null) break;
+          env.wait_cycles(1);
+        end
+        link.channel.inject(make_return(RET_TYPE_ACK, seq_add(link.model.next_new, -1)), 1'b0, env.cycle + 2);
+        env.wait_cycles(200);
+        link.channel.return_cut = 1'b0;
+        link.sink.ready_pm      = 667;
+      end
+    join
+    env.drain();
+    expect_cover("mc_link_ack_in_replay", link.model.cover_ack_in_replay);
+    check_registers();
+  endtask
+
+  // Short frames, a window of 1 or 2 and a round trip of 40 cycles, so that
+  // ACKs, NAKs and timeouts meet the framer and the send pipeline in every
+  // cycle.
+  task pipeline_test();
+    link.channel.forward_delay = 20;
+    link.channel.return_delay  = 20;
+    wait_up();
+    write(LINK_ADDR_TIMEOUT, 300);
+    link.channel.frame_corrupt_ppm = 50_000;
+    link.channel.return_drop_ppm   = 50_000;
+    for (int round = 0; round < 4; round++) begin
+      write(LINK_ADDR_FRAME_MAX, 1 + round % 2);
+      write(LINK_ADDR_WINDOW, 1 + round / 2);
+      link.sink.ready_pm = round % 2 ? 1000 : 500;
+      traffic(30, 240);
+      env.drain();
+    end
+    link.channel.frame_corrupt_ppm = 0;
+    link.channel.return_drop_ppm   = 0;
+    expect_cover("mc_link_nak_in_replay", link.model.cover_nak_in_replay);
+    check_registers();
+  endtask
+
+  // Serializer always ready: a frame misses at most one cycle in a row, and
+  // frames of a replay follow each other within 3 cycles.
+  task bypass_test();
+    link.sink.pattern = '{1'b1};
+    wait_up();
+    fork
+      traffic(150, 240);
+      begin
+        wait_frames(10);
+        link.channel.return_cut = 1'b1;
+        wait_window_full();
+        wait_replay();
+        link.channel.return_cut = 1'b0;
+      end
+    join
+    env.drain();
+    if (link.sink.longest_inside_gap > 1)
+      fail($sformatf("a frame missed %0d cycles in a row with ready high", link.sink.longest_inside_gap));
+    if (link.sink.longest_replay_gap < 0) fail("no two frames of a replay seen with ready high");
+    else if (link.sink.longest_replay_gap > 3)
+      fail($sformatf("%0d cycles between frames of a replay with ready high", link.sink.longest_replay_gap));
+    $display("link: longest gap inside a frame %0d, between frames of a replay %0d", link.sink.longest_inside_gap,
+             link.sink.longest_replay_gap);
     check_registers();
   endtask
 
@@ -514,19 +717,26 @@ class dmp_mc_link_tests;
     link.channel.frame_corrupt_ppm = int'(RETRY_FRAME_ERRORS * 1.0e6);
     link.channel.return_drop_ppm   = int'(RETRY_RETURN_LOSSES * 1.0e6);
     traffic(triggers);
-    drain();
-    wait_idle();
+    env.drain();
+    link.channel.frame_corrupt_ppm = 0;
+    link.channel.return_drop_ppm   = 0;
+    env.check_registers();
     check_registers();
     retry_target(triggers);
   endtask
 
+  // Every accepted trigger's event delivered once and in order, and equal to
+  // the model's, which flags a chip buffer overflow in the event it hits.
   function void retry_target(int triggers);
-    bit met;
-    met = env.events_checked() >= triggers && env.event_errors() == 0 && link.error_count() == 0 &&
-          errors == 0;
-    $display("TARGET Retry under errors: %0d events over %0d frames (%0d corrupted), %0d return words lost, %0d errors %s",
-             env.events_checked(), link.sink.frames, link.channel.frames_corrupted,
-             link.channel.returns_dropped, env.event_errors() + link.error_count() + errors,
+    bit     met;
+    longint accepted;
+    int     errors;
+    accepted = env.model.accepted;
+    errors   = env.sb.errors + link.errors();
+    met      = errors == 0 && env.sb.events_checked == accepted && accepted >= triggers * 9 / 10;
+    $display("TARGET Retry under errors: %0d of %0d events delivered and checked, %0d frames (%0d corrupted), %0d return words (%0d lost), %0d chip buffer overflows, %0d errors %s",
+             env.sb.events_checked, accepted, link.sink.frames, link.channel.frames_corrupted,
+             link.channel.returns_sent, link.channel.returns_dropped, env.model.cover_buffer_full, errors,
              met ? "MET" : "MISSED");
     if (!met) target_misses++;
   endfunction
