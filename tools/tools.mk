@@ -18,12 +18,16 @@ elab_check = $(SYNTH) lint --top $(TOP) --rules chip --no-latches \
 # $(call elab_check_top,top,file_list,log) for a top without builds or macros
 elab_check_top = $(SYNTH) lint --top $(1) --rules chip --no-latches -f $(2) > $(3) 2>&1
 
+# $(call elab_check_macros,top,file_list,log) for a top without builds, with macros
+elab_check_macros = $(SYNTH) lint --top $(1) --rules chip --no-latches $(ELAB_MACROS) -f $(2) > $(3) 2>&1
+
 # -----------------------------------------------------------------------------
 # Synthesis
 # -----------------------------------------------------------------------------
 # Slow corner, RVT, macros last because the first library sets the units.
 SYNTH_LIBS     := $(sort $(wildcard $(ASAP7_LIB_DIR)/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*))
-SYNTH_MACROS   := $(addprefix $(ASAP7_LIB_DIR)/,fakeram7_2048x39.lib fakeram7_128x64.lib fakeram_512x8.lib)
+SYNTH_MACROS   := $(addprefix $(ASAP7_LIB_DIR)/,fakeram7_2048x39.lib fakeram7_128x64.lib fakeram_512x8.lib \
+	fakeram7_256x32.lib fakeram7_256x256.lib)
 
 # A build_enum of - leaves the top's parameters at their defaults.
 # $(call synth_run,top,build_enum,file_list,out_dir)
