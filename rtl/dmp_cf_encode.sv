@@ -4,7 +4,9 @@
 
 module dmp_cf_encode
   import dmp_cf_pkg::*;
-(
+#(
+  parameter int QUEUE_DEPTH = ENCODE_DEPTH
+) (
   input  logic        i_clk,
   input  logic        i_rst_n,
 
@@ -39,7 +41,6 @@ module dmp_cf_encode
 
   // Every queued decision and word belongs to an item whose records are
   // still in the record queue, so one depth bounds all three queues.
-  localparam int QUEUE_DEPTH = ENCODE_DEPTH;
   localparam int QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
   localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
 

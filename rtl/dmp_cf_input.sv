@@ -4,7 +4,10 @@
 
 module dmp_cf_input
   import dmp_cf_pkg::*;
-(
+#(
+  parameter  int LOAD_ENTRIES  = LOAD_MAX,
+  localparam int ENTRY_INDEX_W = $clog2(LOAD_ENTRIES)
+) (
   input  logic        i_clk,
   input  logic        i_rst_n,
 
@@ -64,7 +67,7 @@ module dmp_cf_input
   logic                 port_opens;
   logic                 port_last;
   logic                 port_closes;
-  logic [  ENTRY_W-1:0] port_count_r;
+  logic [ENTRY_INDEX_W-1:0] port_count_r;
   cf_cfg_t              port_cfg_r;
   load_seq_t            port_seq_r;
   load_seq_t            port_seq_nxt;
@@ -76,7 +79,7 @@ module dmp_cf_input
   assign port_header  = i_ctrl && (i_data[WORD_W-1-:2] != HDR_IDLE);
   assign port_open    = (port_count_r != '0);
   assign port_opens   = port_record && !port_open;
-  assign port_last    = port_record && (port_count_r == ENTRY_W'(LOAD_MAX - 1));
+  assign port_last    = port_record && (port_count_r == ENTRY_INDEX_W'(LOAD_ENTRIES - 1));
   assign port_closes  = !port_record && port_open;
 
   assign port_seq_nxt = port_seq_r + LOAD_SEQ_W'(port_last || port_closes);
@@ -88,7 +91,7 @@ module dmp_cf_input
       port_seq_r   <= '0;
     end else if (port_take) begin
       // the count wraps to 0 after the last record of a load
-      port_count_r <= port_record ? port_count_r + ENTRY_W'(1) : '0;
+      port_count_r <= port_record ? port_count_r + ENTRY_INDEX_W'(1) : '0;
       if (port_opens) port_cfg_r <= i_cfg;
       port_seq_r <= port_seq_nxt;
     end

@@ -109,7 +109,6 @@ package dmp_cf_pkg;
   localparam int FRAME_COLUMNS = 3 * GROUP_COLUMNS;
   localparam int FRAME_ROWS = 3 * GROUP_ROWS;
 
-  localparam int ENTRY_W = $clog2(LOAD_MAX);
   localparam int BANK_W = $clog2(NUM_BANKS);
   localparam int BANK_COUNT_W = $clog2(NUM_BANKS + 1);
   localparam int HDR_LEVEL_W = $clog2(HDR_DEPTH + 1);

@@ -4,7 +4,9 @@
 
 module dmp_cf_table
   import dmp_cf_pkg::*;
-(
+#(
+  parameter int LOAD_ENTRIES = LOAD_MAX
+) (
   input logic i_clk,
   input logic i_rst_n,
 
@@ -24,16 +26,17 @@ module dmp_cf_table
   input  logic              i_release,
 
   // bank contents
-  output record_t    [NUM_BANKS-1:0][LOAD_MAX-1:0] o_entry,
-  output entry_vec_t [NUM_BANKS-1:0]               o_entry_valid,
-  output entry_vec_t [NUM_BANKS-1:0]               o_entry_raw,
-  output logic       [NUM_BANKS-1:0]               o_disabled,
-  output entry_vec_t [NUM_BANKS-1:0][LOAD_MAX-1:0] o_member,
-  output entry_vec_t [NUM_BANKS-1:0][LOAD_MAX-1:0] o_frame,
+  output record_t [NUM_BANKS-1:0][LOAD_ENTRIES-1:0]                   o_entry,
+  output logic    [NUM_BANKS-1:0][LOAD_ENTRIES-1:0]                   o_entry_valid,
+  output logic    [NUM_BANKS-1:0][LOAD_ENTRIES-1:0]                   o_entry_raw,
+  output logic    [NUM_BANKS-1:0]                                     o_disabled,
+  output logic    [NUM_BANKS-1:0][LOAD_ENTRIES-1:0][LOAD_ENTRIES-1:0] o_member,
+  output logic    [NUM_BANKS-1:0][LOAD_ENTRIES-1:0][LOAD_ENTRIES-1:0] o_frame,
 
   output logic [BANK_COUNT_W-1:0] o_banks_busy
 );
 
+  typedef logic [LOAD_ENTRIES-1:0] entries_t;
   typedef logic [NUM_BANKS-1:0] bank_vec_t;
   typedef logic [BANK_W-1:0] bank_t;
 
@@ -45,7 +48,7 @@ module dmp_cf_table
   // Membership is symmetric and frame bits below the diagonal are 0, and
   // both have a set diagonal, so only the pairs i < j are stored, column by
   // column.
-  localparam int NUM_PAIRS = LOAD_MAX * (LOAD_MAX - 1) / 2;
+  localparam int NUM_PAIRS = LOAD_ENTRIES * (LOAD_ENTRIES - 1) / 2;
 
   typedef logic [NUM_PAIRS-1:0] pair_vec_t;
 
@@ -71,46 +74,46 @@ module dmp_cf_table
   // ===========================================================================
   // Storage
   // ===========================================================================
-  record_t    [   NUM_BANKS-1:0][LOAD_MAX-1:0] entry_r;
-  entry_vec_t [   NUM_BANKS-1:0]               valid_r;
-  entry_vec_t [   NUM_BANKS-1:0]               raw_r;
-  entry_vec_t [   NUM_BANKS-1:0]               linkable_r;
-  logic       [   NUM_BANKS-1:0]               disabled_r;
-  pair_vec_t  [   NUM_BANKS-1:0]               member_r;
-  pair_vec_t  [   NUM_BANKS-1:0]               near_r;
-  entry_vec_t [   NUM_BANKS-1:0][LOAD_MAX-1:0] member;
+  record_t   [   NUM_BANKS-1:0][LOAD_ENTRIES-1:0] entry_r;
+  entries_t  [   NUM_BANKS-1:0]                   valid_r;
+  entries_t  [   NUM_BANKS-1:0]                   raw_r;
+  entries_t  [   NUM_BANKS-1:0]                   linkable_r;
+  logic      [   NUM_BANKS-1:0]                   disabled_r;
+  pair_vec_t [   NUM_BANKS-1:0]                   member_r;
+  pair_vec_t [   NUM_BANKS-1:0]                   near_r;
+  entries_t  [   NUM_BANKS-1:0][LOAD_ENTRIES-1:0] member;
 
   // ===========================================================================
   // Bank state
   // ===========================================================================
-  bank_vec_t                                   busy_r;
-  bank_vec_t                                   closed_r;
-  bank_t      [   NUM_BANKS-1:0]               order_r;
-  logic       [BANK_COUNT_W-1:0]               closed_count_r;
+  bank_vec_t                                      busy_r;
+  bank_vec_t                                      closed_r;
+  bank_t     [   NUM_BANKS-1:0]                   order_r;
+  logic      [BANK_COUNT_W-1:0]                   closed_count_r;
 
   // filling bank
-  logic                                        fill_valid_r;
-  bank_vec_t                                   fill_bank_r;
-  entry_vec_t                                  fill_next_r;
-  entry_vec_t                                  fill_used_r;
-  fine_t                                       fill_time_win_r;
-  logic                                        fill_time_any_r;
-  logic                                        fill_disabled_r;
+  logic                                           fill_valid_r;
+  bank_vec_t                                      fill_bank_r;
+  entries_t                                       fill_next_r;
+  entries_t                                       fill_used_r;
+  fine_t                                          fill_time_win_r;
+  logic                                           fill_time_any_r;
+  logic                                           fill_disabled_r;
 
   // merge stage
-  logic                                        merge_close_r;
-  bank_vec_t                                   merge_bank_r;
-  entry_vec_t                                  merge_self_r;
-  entry_vec_t [   NUM_BANKS-1:0]               merge_links_r;
+  logic                                           merge_close_r;
+  bank_vec_t                                      merge_bank_r;
+  entries_t                                       merge_self_r;
+  entries_t  [   NUM_BANKS-1:0]                   merge_links_r;
 
-  logic                                        write;
-  logic                                        open;
-  logic                                        last;
-  bank_vec_t                                   free_first;
-  bank_vec_t                                   write_bank;
-  logic                                        close_fill;
-  logic                                        enqueue;
-  bank_t                                       enqueue_bank;
+  logic                                           write;
+  logic                                           open;
+  logic                                           last;
+  bank_vec_t                                      free_first;
+  bank_vec_t                                      write_bank;
+  logic                                           close_fill;
+  logic                                           enqueue;
+  bank_t                                          enqueue_bank;
 
   always_comb begin
     free_first = '0;
@@ -123,31 +126,31 @@ module dmp_cf_table
   assign write       = i_rec_valid && o_rec_ready;
   assign open        = write && !fill_valid_r;
   assign write_bank  = fill_valid_r ? fill_bank_r : free_first;
-  assign last        = i_rec_last || fill_next_r[LOAD_MAX-1];
+  assign last        = i_rec_last || fill_next_r[LOAD_ENTRIES-1];
 
   // ===========================================================================
   // Compare with the filling bank
   // ===========================================================================
-  record_t    [      LOAD_MAX-1:0] fill_entry;
-  entry_vec_t                      fill_raw;
-  entry_vec_t                      fill_linkable;
+  record_t  [  LOAD_ENTRIES-1:0] fill_entry;
+  entries_t                      fill_raw;
+  entries_t                      fill_linkable;
 
-  logic       [WIDE_DCOLUMN_W-1:0] new_column;
-  logic       [WIDE_DCOLUMN_W-1:0] new_column_up;
-  logic       [WIDE_DCOLUMN_W-1:0] new_column_down;
-  logic       [   WIDE_GROW_W-1:0] new_row;
-  logic       [   WIDE_GROW_W-1:0] new_row_up;
-  logic       [   WIDE_GROW_W-1:0] new_row_down;
-  logic       [          FINE_W:0] fine_high;
-  logic       [          FINE_W:0] fine_low;
+  logic     [WIDE_DCOLUMN_W-1:0] new_column;
+  logic     [WIDE_DCOLUMN_W-1:0] new_column_up;
+  logic     [WIDE_DCOLUMN_W-1:0] new_column_down;
+  logic     [   WIDE_GROW_W-1:0] new_row;
+  logic     [   WIDE_GROW_W-1:0] new_row_up;
+  logic     [   WIDE_GROW_W-1:0] new_row_down;
+  logic     [          FINE_W:0] fine_high;
+  logic     [          FINE_W:0] fine_low;
 
-  entry_vec_t                      adjacent;
-  entry_vec_t                      same_group;
-  entry_vec_t                      close_in_time;
-  logic                            new_raw;
-  logic                            new_repeated;
-  logic                            new_linkable;
-  entry_vec_t                      links;
+  entries_t                      adjacent;
+  entries_t                      same_group;
+  entries_t                      close_in_time;
+  logic                          new_raw;
+  logic                          new_repeated;
+  logic                          new_linkable;
+  entries_t                      links;
 
   always_comb begin
     fill_entry    = '0;
@@ -175,7 +178,7 @@ module dmp_cf_table
   end
 
   always_comb begin
-    for (int i = 0; i < LOAD_MAX; i++) begin
+    for (int i = 0; i < LOAD_ENTRIES; i++) begin
       logic [WIDE_DCOLUMN_W-1:0] column;
       logic [   WIDE_GROW_W-1:0] row;
       logic [          FINE_W:0] fine;
@@ -214,7 +217,7 @@ module dmp_cf_table
   always_ff @(posedge i_clk) begin
     for (int b = 0; b < NUM_BANKS; b++) begin
       if (write && write_bank[b]) begin
-        for (int i = 0; i < LOAD_MAX; i++) begin
+        for (int i = 0; i < LOAD_ENTRIES; i++) begin
           if (fill_next_r[i]) begin
             entry_r[b][i]    <= i_rec;
             raw_r[b][i]      <= new_raw;
@@ -224,7 +227,7 @@ module dmp_cf_table
         if (open) disabled_r[b] <= !i_rec_cfg.enable;
 
         // own row cleared, neighbours in its column set
-        for (int j = 1; j < LOAD_MAX; j++) begin
+        for (int j = 1; j < LOAD_ENTRIES; j++) begin
           for (int i = 0; i < j; i++) begin
             if (fill_next_r[i]) near_r[b][pair_index(i, j)] <= 1'b0;
             else if (fill_next_r[j] && adjacent[i]) near_r[b][pair_index(i, j)] <= 1'b1;
@@ -249,7 +252,7 @@ module dmp_cf_table
     if (!i_rst_n) begin
       fill_valid_r    <= 1'b0;
       fill_bank_r     <= '0;
-      fill_next_r     <= entry_vec_t'(1);
+      fill_next_r     <= entries_t'(1);
       fill_used_r     <= '0;
       fill_time_win_r <= '0;
       fill_time_any_r <= 1'b0;
@@ -258,7 +261,7 @@ module dmp_cf_table
       if (last) begin
         fill_valid_r <= 1'b0;
         fill_bank_r  <= '0;
-        fill_next_r  <= entry_vec_t'(1);
+        fill_next_r  <= entries_t'(1);
         fill_used_r  <= '0;
       end else begin
         fill_valid_r <= 1'b1;
@@ -274,7 +277,7 @@ module dmp_cf_table
     end else if (close_fill) begin
       fill_valid_r <= 1'b0;
       fill_bank_r  <= '0;
-      fill_next_r  <= entry_vec_t'(1);
+      fill_next_r  <= entries_t'(1);
       fill_used_r  <= '0;
     end
   end
@@ -290,12 +293,12 @@ module dmp_cf_table
   // Pairs of an entry with later ones are cleared when it is written, so a
   // merge only sets the pairs of its union, and no entry joins a cluster
   // before its own merge.
-  entry_vec_t merge_union;
+  entries_t merge_union;
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      for (int i = 0; i < LOAD_MAX; i++) begin
-        for (int j = 0; j < LOAD_MAX; j++) begin
+      for (int i = 0; i < LOAD_ENTRIES; i++) begin
+        for (int j = 0; j < LOAD_ENTRIES; j++) begin
           if (j > i) member[b][i][j] = member_r[b][pair_index(i, j)];
           else if (j < i) member[b][i][j] = member_r[b][pair_index(j, i)];
           else member[b][i][j] = 1'b1;
@@ -322,7 +325,7 @@ module dmp_cf_table
   always_comb begin
     merge_union = merge_self_r;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      for (int j = 0; j < LOAD_MAX; j++) begin
+      for (int j = 0; j < LOAD_ENTRIES; j++) begin
         if (merge_links_r[b][j]) merge_union |= member[b][j];
       end
     end
@@ -330,7 +333,7 @@ module dmp_cf_table
 
   always_ff @(posedge i_clk) begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      for (int j = 1; j < LOAD_MAX; j++) begin
+      for (int j = 1; j < LOAD_ENTRIES; j++) begin
         for (int i = 0; i < j; i++) begin
           if (write && write_bank[b] && fill_next_r[i]) begin
             member_r[b][pair_index(i, j)] <= 1'b0;
@@ -401,8 +404,8 @@ module dmp_cf_table
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      for (int i = 0; i < LOAD_MAX; i++) begin
-        for (int j = 0; j < LOAD_MAX; j++) begin
+      for (int i = 0; i < LOAD_ENTRIES; i++) begin
+        for (int j = 0; j < LOAD_ENTRIES; j++) begin
           if (j > i) o_frame[b][i][j] = near_r[b][pair_index(i, j)];
           else o_frame[b][i][j] = (j == i);
         end
@@ -427,11 +430,11 @@ module dmp_cf_table
     for (int b = 0; b < NUM_BANKS; b++) begin
       member_ok[b] = 1'b1;
       if (closed_r[b]) begin
-        for (int i = 0; i < LOAD_MAX; i++) begin
+        for (int i = 0; i < LOAD_ENTRIES; i++) begin
           if (valid_r[b][i]) begin
             if ((member[b][i] & ~valid_r[b]) != '0) member_ok[b] = 1'b0;
-            if (!linkable_r[b][i] && (member[b][i] != (entry_vec_t'(1) << i))) member_ok[b] = 1'b0;
-            for (int j = 0; j < LOAD_MAX; j++) begin
+            if (!linkable_r[b][i] && (member[b][i] != (entries_t'(1) << i))) member_ok[b] = 1'b0;
+            for (int j = 0; j < LOAD_ENTRIES; j++) begin
               if (member[b][i][j] && (member[b][j] != member[b][i])) member_ok[b] = 1'b0;
             end
           end
@@ -451,7 +454,7 @@ module dmp_cf_table
 
   a_last_at_capacity :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    write |-> (i_rec_last == fill_next_r[LOAD_MAX-1]));
+    write |-> (i_rec_last == fill_next_r[LOAD_ENTRIES-1]));
 
   a_close_has_records :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_close |-> fill_valid_r);

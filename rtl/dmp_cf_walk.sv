@@ -4,7 +4,10 @@
 
 module dmp_cf_walk
   import dmp_cf_pkg::*;
-(
+#(
+  parameter  int LOAD_ENTRIES  = LOAD_MAX,
+  localparam int ENTRY_INDEX_W = $clog2(LOAD_ENTRIES)
+) (
   input logic i_clk,
   input logic i_rst_n,
 
@@ -15,12 +18,12 @@ module dmp_cf_walk
   input  logic [BANK_W-1:0] i_next_bank,
   output logic              o_release,
 
-  input record_t    [NUM_BANKS-1:0][LOAD_MAX-1:0] i_entry,
-  input entry_vec_t [NUM_BANKS-1:0]               i_entry_valid,
-  input entry_vec_t [NUM_BANKS-1:0]               i_entry_raw,
-  input logic       [NUM_BANKS-1:0]               i_disabled,
-  input entry_vec_t [NUM_BANKS-1:0][LOAD_MAX-1:0] i_member,
-  input entry_vec_t [NUM_BANKS-1:0][LOAD_MAX-1:0] i_frame,
+  input record_t [NUM_BANKS-1:0][LOAD_ENTRIES-1:0]                   i_entry,
+  input logic    [NUM_BANKS-1:0][LOAD_ENTRIES-1:0]                   i_entry_valid,
+  input logic    [NUM_BANKS-1:0][LOAD_ENTRIES-1:0]                   i_entry_raw,
+  input logic    [NUM_BANKS-1:0]                                     i_disabled,
+  input logic    [NUM_BANKS-1:0][LOAD_ENTRIES-1:0][LOAD_ENTRIES-1:0] i_member,
+  input logic    [NUM_BANKS-1:0][LOAD_ENTRIES-1:0][LOAD_ENTRIES-1:0] i_frame,
 
   // records to the encoder
   output logic        o_valid,
@@ -35,6 +38,7 @@ module dmp_cf_walk
   output logic o_count_piece
 );
 
+  typedef logic [LOAD_ENTRIES-1:0] entries_t;
   typedef logic [NUM_BANKS-1:0] bank_vec_t;
 
   // banks split into items but not yet released, at most the two shown
@@ -47,10 +51,10 @@ module dmp_cf_walk
   endfunction
 
   // lowest set bit, through a parallel prefix OR
-  function automatic entry_vec_t lowest_entry(entry_vec_t entries);
-    entry_vec_t below;
+  function automatic entries_t lowest_entry(entries_t entries);
+    entries_t below;
     below = entries;
-    for (int level = 0; level < ENTRY_W; level++) below |= below << (1 << level);
+    for (int level = 0; level < ENTRY_INDEX_W; level++) below |= below << (1 << level);
     return entries & ~(below << 1);
   endfunction
 
@@ -65,42 +69,42 @@ module dmp_cf_walk
   // Each step takes the lowest entry in no item yet and its piece, one piece
   // per cycle, a step ahead of the handover. The first piece of a bank
   // always starts at entry 0, so it is read without the priority pick.
-  logic                       pick_active_r;
-  bank_vec_t                  pick_bank_r;
-  entry_vec_t                 remaining_r;
-  logic        [ AHEAD_W-1:0] ahead_r;
+  logic                           pick_active_r;
+  bank_vec_t                      pick_bank_r;
+  entries_t                       remaining_r;
+  logic        [     AHEAD_W-1:0] ahead_r;
 
-  logic                       start_valid;
-  bank_vec_t                  start_bank;
-  entry_vec_t                 start_pool;
-  entry_vec_t                 start_piece;
-  logic                       start_raw;
-  logic                       start_disabled;
-  record_t                    start_record;
+  logic                           start_valid;
+  bank_vec_t                      start_bank;
+  entries_t                       start_pool;
+  entries_t                       start_piece;
+  logic                           start_raw;
+  logic                           start_disabled;
+  record_t                        start_record;
 
-  entry_vec_t  [LOAD_MAX-1:0] pick_cluster;
-  entry_vec_t                 pick_first;
-  entry_vec_t                 pick_piece;
-  logic                       pick_raw;
-  logic                       pick_disabled;
+  entries_t    [LOAD_ENTRIES-1:0] pick_cluster;
+  entries_t                       pick_first;
+  entries_t                       pick_piece;
+  logic                           pick_raw;
+  logic                           pick_disabled;
 
-  logic                       issue_valid;
-  entry_vec_t                 issue_piece;
-  entry_vec_t                 issue_rest;
-  logic                       issue_end;
-  logic                       issue_raw;
-  raw_reason_e                issue_reason;
-  bank_vec_t                  issue_bank;
-  logic                       issue;
+  logic                           issue_valid;
+  entries_t                       issue_piece;
+  entries_t                       issue_rest;
+  logic                           issue_end;
+  logic                           issue_raw;
+  raw_reason_e                    issue_reason;
+  bank_vec_t                      issue_bank;
+  logic                           issue;
 
   // queued piece
-  logic                       piece_valid_r;
-  entry_vec_t                 piece_entries_r;
-  bank_vec_t                  piece_bank_r;
-  logic                       piece_raw_r;
-  raw_reason_e                piece_reason_r;
-  logic                       piece_end_r;
-  logic                       piece_take;
+  logic                           piece_valid_r;
+  entries_t                       piece_entries_r;
+  bank_vec_t                      piece_bank_r;
+  logic                           piece_raw_r;
+  raw_reason_e                    piece_reason_r;
+  logic                           piece_end_r;
+  logic                           piece_take;
 
   // start of a bank, drain bank first
   always_comb begin
@@ -132,12 +136,12 @@ module dmp_cf_walk
         start_record |= i_entry[b][0];
       end
     end
-    start_piece = (start_piece & start_pool) | entry_vec_t'(1);
+    start_piece = (start_piece & start_pool) | entries_t'(1);
   end
 
   // next piece of the bank in progress
   always_comb begin
-    for (int i = 0; i < LOAD_MAX; i++) begin
+    for (int i = 0; i < LOAD_ENTRIES; i++) begin
       pick_cluster[i] = '0;
       for (int b = 0; b < NUM_BANKS; b++) begin
         if (pick_bank_r[b]) pick_cluster[i] |= i_member[b][i] & i_frame[b][i];
@@ -151,7 +155,7 @@ module dmp_cf_walk
     pick_piece    = '0;
     pick_raw      = 1'b0;
     pick_disabled = |(pick_bank_r & i_disabled);
-    for (int i = 0; i < LOAD_MAX; i++) begin
+    for (int i = 0; i < LOAD_ENTRIES; i++) begin
       if (pick_first[i]) pick_piece |= pick_cluster[i];
     end
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -201,7 +205,7 @@ module dmp_cf_walk
   // entry 0 straight over, which keeps a one-record load that drains right
   // behind another from costing a bubble.
   logic        send_valid_r;
-  entry_vec_t  send_entries_r;
+  entries_t    send_entries_r;
   bank_vec_t   send_bank_r;
   logic        send_raw_r;
   raw_reason_e send_reason_r;
@@ -218,15 +222,15 @@ module dmp_cf_walk
   logic        out_free;
   logic        bypass;
   logic        load;
-  entry_vec_t  source;
+  entries_t    source;
   bank_vec_t   source_bank;
   logic        source_raw;
   raw_reason_e source_reason;
   logic        source_end;
-  entry_vec_t  source_entry;
-  entry_vec_t  source_rest;
+  entries_t    source_entry;
+  entries_t    source_rest;
   record_t     source_record;
-  entry_vec_t  bypass_rest;
+  entries_t    bypass_rest;
 
   assign out_free   = !out_valid_r || i_ready;
   assign bypass     = out_free && !send_valid_r && !piece_valid_r && !pick_active_r && start_valid;
@@ -251,12 +255,12 @@ module dmp_cf_walk
 
   assign source_entry = lowest_entry(source);
   assign source_rest  = source & ~source_entry;
-  assign bypass_rest  = start_piece & ~entry_vec_t'(1);
+  assign bypass_rest  = start_piece & ~entries_t'(1);
 
   always_comb begin
     source_record = '0;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      for (int i = 0; i < LOAD_MAX; i++) begin
+      for (int i = 0; i < LOAD_ENTRIES; i++) begin
         if (source_bank[b] && source_entry[i]) source_record |= i_entry[b][i];
       end
     end
@@ -367,16 +371,16 @@ module dmp_cf_walk
 `ifndef SYNTHESIS
   // Entry and bank of the record in the output register, and the entries
   // of each bank handed over so far.
-  entry_vec_t                 check_entry_r;
-  bank_vec_t                  check_bank_r;
-  entry_vec_t [NUM_BANKS-1:0] check_sent_r;
-  bank_vec_t                  drain_onehot;
+  entries_t                  check_entry_r;
+  bank_vec_t                 check_bank_r;
+  entries_t  [NUM_BANKS-1:0] check_sent_r;
+  bank_vec_t                 drain_onehot;
 
   assign drain_onehot = bank_onehot(i_drain_bank);
 
   always_ff @(posedge i_clk) begin
     if (load) begin
-      check_entry_r <= bypass ? entry_vec_t'(1) : source_entry;
+      check_entry_r <= bypass ? entries_t'(1) : source_entry;
       check_bank_r  <= bypass ? start_bank : source_bank;
     end
   end
@@ -411,7 +415,7 @@ module dmp_cf_walk
 
   a_one_entry_per_load :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> $onehot(
-      bypass ? entry_vec_t'(1) : source_entry
+      bypass ? entries_t'(1) : source_entry
   ) && $onehot(
       bypass ? start_bank : source_bank
   ));

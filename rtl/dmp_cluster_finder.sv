@@ -4,7 +4,12 @@
 
 module dmp_cluster_finder
   import dmp_cf_pkg::*;
-(
+#(
+  parameter  int LOAD_ENTRIES       = LOAD_MAX,
+  parameter  int ENCODE_QUEUE_DEPTH = ENCODE_DEPTH,
+  parameter  int HDR_QUEUE_DEPTH    = HDR_DEPTH,
+  localparam int QUEUE_LEVEL_W      = $clog2(HDR_QUEUE_DEPTH + 1)
+) (
   input logic i_clk,
   input logic i_rst_n,
 
@@ -31,66 +36,71 @@ module dmp_cluster_finder
   output logic                  o_pslverr
 );
 
+  typedef logic [LOAD_ENTRIES-1:0] entries_t;
+
   // ---------------------------------------------------------------------------
   // Shared nets
   // ---------------------------------------------------------------------------
-  cf_cfg_t                                      cfg;
-  logic        [  NUM_COUNTS-1:0]               count;
+  cf_cfg_t                                           cfg;
+  logic        [   NUM_COUNTS-1:0]                   count;
 
   // input to table and output
-  logic                                         rec_valid;
-  logic                                         rec_ready;
-  record_t                                      rec;
-  cf_cfg_t                                      rec_cfg;
-  logic                                         rec_last;
-  logic                                         load_close;
-  logic                                         hdr_valid;
-  logic                                         hdr_ready;
-  word_t                                        hdr;
-  load_seq_t                                    hdr_tag;
-  logic                                         load_open;
+  logic                                              rec_valid;
+  logic                                              rec_ready;
+  record_t                                           rec;
+  cf_cfg_t                                           rec_cfg;
+  logic                                              rec_last;
+  logic                                              load_close;
+  logic                                              hdr_valid;
+  logic                                              hdr_ready;
+  word_t                                             hdr;
+  load_seq_t                                         hdr_tag;
+  logic                                              load_open;
 
   // table to walk
-  logic                                         drain_valid;
-  logic        [      BANK_W-1:0]               drain_bank;
-  logic                                         next_valid;
-  logic        [      BANK_W-1:0]               next_bank;
-  logic                                         bank_release;
-  record_t     [   NUM_BANKS-1:0][LOAD_MAX-1:0] bank_entry;
-  entry_vec_t  [   NUM_BANKS-1:0]               bank_valid;
-  entry_vec_t  [   NUM_BANKS-1:0]               bank_raw;
-  logic        [   NUM_BANKS-1:0]               bank_disabled;
-  entry_vec_t  [   NUM_BANKS-1:0][LOAD_MAX-1:0] bank_member;
-  entry_vec_t  [   NUM_BANKS-1:0][LOAD_MAX-1:0] bank_frame;
-  logic        [BANK_COUNT_W-1:0]               banks_busy;
+  logic                                              drain_valid;
+  logic        [       BANK_W-1:0]                   drain_bank;
+  logic                                              next_valid;
+  logic        [       BANK_W-1:0]                   next_bank;
+  logic                                              bank_release;
+  record_t     [    NUM_BANKS-1:0][LOAD_ENTRIES-1:0] bank_entry;
+  entries_t    [    NUM_BANKS-1:0]                   bank_valid;
+  entries_t    [    NUM_BANKS-1:0]                   bank_raw;
+  logic        [    NUM_BANKS-1:0]                   bank_disabled;
+  entries_t    [    NUM_BANKS-1:0][LOAD_ENTRIES-1:0] bank_member;
+  entries_t    [    NUM_BANKS-1:0][LOAD_ENTRIES-1:0] bank_frame;
+  logic        [ BANK_COUNT_W-1:0]                   banks_busy;
 
   // walk to encoder
-  logic                                         walk_valid;
-  logic                                         walk_ready;
-  record_t                                      walk_rec;
-  logic                                         walk_raw;
-  raw_reason_e                                  walk_reason;
-  logic                                         walk_first;
-  logic                                         walk_last;
-  logic                                         walk_end;
+  logic                                              walk_valid;
+  logic                                              walk_ready;
+  record_t                                           walk_rec;
+  logic                                              walk_raw;
+  raw_reason_e                                       walk_reason;
+  logic                                              walk_first;
+  logic                                              walk_last;
+  logic                                              walk_end;
 
   // encoder to output
-  logic                                         item_valid;
-  logic                                         item_ready;
-  word_t                                        item_data;
-  kind_e                                        item_kind;
-  raw_reason_e                                  item_reason;
-  logic                                         item_end;
-  logic                                         encode_busy;
-  logic        [ HDR_LEVEL_W-1:0]               hdr_level;
+  logic                                              item_valid;
+  logic                                              item_ready;
+  word_t                                             item_data;
+  kind_e                                             item_kind;
+  raw_reason_e                                       item_reason;
+  logic                                              item_end;
+  logic                                              encode_busy;
+  logic        [  HDR_LEVEL_W-1:0]                   hdr_level;
+  logic        [QUEUE_LEVEL_W-1:0]                   queue_level;
 
-  kind_e                                        out_kind;
-  logic                                         out_valid;
+  kind_e                                             out_kind;
+  logic                                              out_valid;
 
   // ---------------------------------------------------------------------------
   // Input
   // ---------------------------------------------------------------------------
-  dmp_cf_input u_input (
+  dmp_cf_input #(
+      .LOAD_ENTRIES(LOAD_ENTRIES)
+  ) u_input (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_valid       (i_valid),
@@ -118,7 +128,9 @@ module dmp_cluster_finder
   // ---------------------------------------------------------------------------
   // Table
   // ---------------------------------------------------------------------------
-  dmp_cf_table u_table (
+  dmp_cf_table #(
+      .LOAD_ENTRIES(LOAD_ENTRIES)
+  ) u_table (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_rec_valid  (rec_valid),
@@ -144,7 +156,9 @@ module dmp_cluster_finder
   // ---------------------------------------------------------------------------
   // Walk
   // ---------------------------------------------------------------------------
-  dmp_cf_walk u_walk (
+  dmp_cf_walk #(
+      .LOAD_ENTRIES(LOAD_ENTRIES)
+  ) u_walk (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_drain_valid(drain_valid),
@@ -172,7 +186,9 @@ module dmp_cluster_finder
   // ---------------------------------------------------------------------------
   // Encoder
   // ---------------------------------------------------------------------------
-  dmp_cf_encode u_encode (
+  dmp_cf_encode #(
+      .QUEUE_DEPTH(ENCODE_QUEUE_DEPTH)
+  ) u_encode (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
       .i_valid (walk_valid),
@@ -195,14 +211,16 @@ module dmp_cluster_finder
   // ---------------------------------------------------------------------------
   // Output
   // ---------------------------------------------------------------------------
-  dmp_cf_output u_output (
+  dmp_cf_output #(
+      .HDR_QUEUE_DEPTH(HDR_QUEUE_DEPTH)
+  ) u_output (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .i_hdr_valid         (hdr_valid),
       .o_hdr_ready         (hdr_ready),
       .i_hdr               (hdr),
       .i_hdr_tag           (hdr_tag),
-      .o_hdr_level         (hdr_level),
+      .o_hdr_level         (queue_level),
       .i_item_valid        (item_valid),
       .o_item_ready        (item_ready),
       .i_item_data         (item_data),
@@ -219,9 +237,11 @@ module dmp_cluster_finder
       .o_count_raw_fallback(count[COUNT_RAW_FALLBACK])
   );
 
+  assign hdr_level = HDR_LEVEL_W'(queue_level);
+
   // gated so that the first cycle of a reset already shows no word
   assign o_valid = out_valid && i_rst_n;
-  assign o_kind  = out_kind;
+  assign o_kind = out_kind;
 
   // ---------------------------------------------------------------------------
   // Registers
