@@ -570,7 +570,7 @@ module tb_mc_rx;
           errors++;
         end else begin
           merge_busy = 1'b1;
-          merge_entry(merge_mode == MERGE_DRAIN);
+          merge_entry(merge_mode != MERGE_STALL);
           merge_busy = 1'b0;
         end
       end
