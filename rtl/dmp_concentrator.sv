@@ -64,6 +64,7 @@ module dmp_concentrator
   descriptor_t [NUM_CHIPS-1:0] desc_head;
   logic        [NUM_CHIPS-1:0] desc_pop;
   logic        [NUM_CHIPS-1:0] chip_flush;
+  logic        [  NUM_IDS-1:0] id_map;
 
   logic        [NUM_CHIPS-1:0] read_request;
   logic        [NUM_CHIPS-1:0] read_ready;
@@ -94,6 +95,7 @@ module dmp_concentrator
         .i_window        (intake_cfg.window),
         .i_idle_close    (intake_cfg.idle_close),
         .i_flush         (chip_flush[chip]),
+        .i_id_map        (id_map),
         .o_buf_write     (buf_write),
         .o_buf_write_addr(buf_write_addr),
         .o_buf_write_data(buf_write_data),
@@ -144,7 +146,6 @@ module dmp_concentrator
   logic                  head_trig_lost;
   logic                  head_expired;
   logic                  head_pop;
-  logic [NUM_IDS-1:0]    id_map;
 
   dmp_mc_trigger u_trigger (
       .i_clk            (i_clk),

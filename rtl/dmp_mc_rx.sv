@@ -21,6 +21,9 @@ module dmp_mc_rx
   input logic [7:0] i_idle_close,
   input logic       i_flush,
 
+  // trigger IDs queued in the trigger unit
+  input logic [NUM_IDS-1:0] i_id_map,
+
   // chip buffer
   output logic                     o_buf_write,
   output buf_addr_t                o_buf_write_addr,
@@ -200,15 +203,17 @@ module dmp_mc_rx
   logic                    room_one;
   logic                    room_two;
   logic                    close_extends;
+  logic                    close_no_entry;
   logic [DESC_LEVEL_W-1:0] queue_level;
   logic                    queue_room;
 
-  assign used          = write_ptr_r - i_buf_read_ptr;
-  assign room_one      = (used != BUF_FULL);
-  assign room_two      = (used != BUF_FULL) && (used != BUF_FULL - ptr_t'(1));
-  assign close_extends = dropped_r && q_tail_drop_r && (q_count_r >= DESC_LEVEL_W'(2));
-  assign queue_level   = q_count_r + DESC_LEVEL_W'(close && !close_extends);
-  assign queue_room    = (queue_level < DESC_LEVEL_W'(DESC_FRAGMENT_MAX));
+  assign used           = write_ptr_r - i_buf_read_ptr;
+  assign room_one       = (used != BUF_FULL);
+  assign room_two       = (used != BUF_FULL) && (used != BUF_FULL - ptr_t'(1));
+  assign close_extends  = dropped_r && q_tail_drop_r && (q_count_r >= DESC_LEVEL_W'(2));
+  assign close_no_entry = dropped_r && !i_id_map[frag_id_r];
+  assign queue_level    = q_count_r + DESC_LEVEL_W'(close && !close_extends && !close_no_entry);
+  assign queue_room     = (queue_level < DESC_LEVEL_W'(DESC_FRAGMENT_MAX));
 
   // ===========================================================================
   // Parse
@@ -545,13 +550,15 @@ module dmp_mc_rx
   // Descriptor queue
   // ===========================================================================
   // A drop entry behind another drop entry takes its place, unless that entry
-  // is the head, which the merge may be deciding on.
+  // is the head, which the merge may be deciding on. A drop whose trigger is
+  // not queued leaves no entry, because the merge would find it stale and the
+  // triggers of the drops before it would lose their TRUNCATED flag.
   logic        q_push;
   descriptor_t q_desc;
   logic        q_pop;
   logic        q_extend;
 
-  assign q_push   = push || push2_r;
+  assign q_push   = (push || push2_r) && !(q_desc.drop && !i_id_map[q_desc.trig_id]);
   assign q_desc   = push2_r ? push2_desc_r : push_desc;
   assign q_pop    = i_desc_pop && (q_count_r != '0);
   assign q_extend = q_push && q_desc.drop && q_tail_drop_r && (q_count_r >= DESC_LEVEL_W'(2));

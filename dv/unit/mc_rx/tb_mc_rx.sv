@@ -74,6 +74,7 @@ module tb_mc_rx;
     .i_window        (window),
     .i_idle_close    (idle_close),
     .i_flush         (flush),
+    .i_id_map        ('1),
     .o_buf_write     (buf_write),
     .o_buf_write_addr(buf_write_addr),
     .o_buf_write_data(buf_write_data),
