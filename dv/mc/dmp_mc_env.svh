@@ -211,8 +211,12 @@ class dmp_mc_env;
   function void count_read(string name, longint x, int unsigned data, int c, int f);
     longint sure;
     longint possible;
-    if (c < 0) model.trig_lost_count.bounds(x, model, sure, possible);
-    else model.chip_count_bounds(c, f, x, sure, possible);
+    if (c < 0) begin
+      model.trig_lost_count.bounds(x, model, sure, possible);
+    end else begin
+      model.chip_count_seen(c, f, x, longint'(data));
+      model.chip_count_bounds(c, f, x, sure, possible);
+    end
     if (sure == possible) reads_exact++;
     else reads_bounded++;
     if ((strict_counters && sure != possible) || longint'(data) < sure || longint'(data) > possible)
@@ -431,8 +435,6 @@ class dmp_mc_env;
     $display("env: undecided: decisions %0d, receiver %0d, drop entries %0d, resolved by the design %0d, worlds %0d",
              model.undecided_decisions, model.undecided_receiver, model.undecided_drop_entry,
              sb.undecided_resolved, model.worlds_total());
-    $display("env: EMPTY of lone type-3 blocks set %0d of %0d, of chips without block set %0d of %0d",
-             sb.timeout_empty_set, sb.timeout_empty_either, sb.absent_empty_set, sb.absent_empty_either);
     $display("env: counter reads exact %0d, bounded %0d, STATUS reads %0d, APB reads %0d writes %0d refused %0d",
              reads_exact, reads_bounded, level_reads, apb.reads, apb.writes, apb.refused);
     monitor_report();

@@ -110,8 +110,6 @@ class dmp_mc_fragment;
   longint    open_cycle;
   bit        dropping;
   longint    drop_cycle;
-  int        drop_serial = -1;
-  int        drop_change = -1;
   bit        over;
   longint    over_cycle;
 
@@ -133,8 +131,6 @@ class dmp_mc_fragment;
     other.open_cycle   = open_cycle;
     other.dropping     = dropping;
     other.drop_cycle   = drop_cycle;
-    other.drop_serial  = drop_serial;
-    other.drop_change  = drop_change;
     other.over         = over;
     other.over_cycle   = over_cycle;
     return other;
@@ -299,6 +295,7 @@ class dmp_mc_chip_model;
   bit            was_enabled;
   bit            was_locked;
   bit            lock_known;
+  bit            crowded;
   longint        lock_edge[$];
   bit            lock_value[$];
   longint        enable_edge[$];
@@ -343,20 +340,22 @@ endclass
 // Model
 // -----------------------------------------------------------------------------
 class dmp_mc_model;
-  // cycles of margin where the datasheet gives no latency: the merge's view
-  // of lock, deadline and new triggers may lag by up to VIEW_LAG cycles
-  int               view_lag = 8;
-
   dmp_mc_chip_model chips[MC_CHIPS];
   dmp_mc_event      events[$];
   int               front;
   int               epoch;
 
-  // the events and chips of the reset cutoff, while their words drain
+  // the events and chips of the previous reset, while their words drain
   dmp_mc_chip_model past_chips[MC_CHIPS];
   dmp_mc_event      past_events[$];
   int               past_epoch = -1;
   longint           now = -1;
+
+  // built counts of the last query, for monotone queries
+  longint           sure_time = -MC_NEVER;
+  int               sure_count;
+  longint           possible_time = -MC_NEVER;
+  int               possible_count;
   int               world_serial;
   int               entry_serial;
 
@@ -433,6 +432,10 @@ class dmp_mc_model;
     foreach (chips[c]) chips[c] = new(c);
     events           = {};
     front            = 0;
+    sure_time        = -MC_NEVER;
+    sure_count       = 0;
+    possible_time    = -MC_NEVER;
+    possible_count   = 0;
     lost_pending     = 1'b0;
     deferred         = 1'b0;
     trig_lost_count  = new(MC_LINK_COUNT_MAX);
@@ -503,19 +506,33 @@ class dmp_mc_model;
     return hi;
   endfunction
 
-  // events built by the end of cycle t, for certain and at most
+  // Events built by the end of cycle t, for certain and at most. Events are
+  // built in order, so an upper bound of one holds for those before it, and
+  // a count found for a cycle holds for later cycles.
   function int built_surely(longint t);
     int n;
-    n = 0;
+    n = t >= sure_time ? sure_count : 0;
     while (n < events.size() && events[n].build_hi <= t) n++;
+    if (t >= sure_time) begin
+      sure_time  = t;
+      sure_count = n;
+    end
     return n;
   endfunction
 
   function int built_possibly(longint t);
     int n;
-    n = 0;
+    n = t >= possible_time ? possible_count : 0;
     while (n < events.size() && build_lo_of(n) <= t) n++;
+    if (t >= possible_time) begin
+      possible_time  = t;
+      possible_count = n;
+    end
     return n;
+  endfunction
+
+  function void set_build_hi(int serial, longint cycle);
+    for (int i = serial; i >= 0 && events[i].build_hi > cycle; i--) events[i].build_hi = cycle;
   endfunction
 
   // Frames seen on the uplink: the event was built by this cycle.
@@ -524,9 +541,9 @@ class dmp_mc_model;
       fail($sformatf("event %0d of this reset sent, but only %0d triggers accepted", serial, events.size()));
       return;
     end
-    if (cycle < events[serial].build_hi) events[serial].build_hi = cycle;
+    set_build_hi(serial, cycle);
     if (events[serial].build_hi < build_lo_of(serial))
-      fail($sformatf("event %0d (ID %0d) sent in cycle %0d, cutoff it can have been built (cycle %0d)",
+      fail($sformatf("event %0d (ID %0d) sent in cycle %0d, before it can have been built (cycle %0d)",
                      serial, events[serial].id, cycle, build_lo_of(serial)));
     mark_dirty();
   endfunction
@@ -537,8 +554,8 @@ class dmp_mc_model;
     int built;
     int lo;
     int hi;
-    queued_before = 0;
-    foreach (events[i]) if (events[i].accept <= x) queued_before++;
+    queued_before = events.size();
+    while (queued_before > 0 && events[queued_before-1].accept > x) queued_before--;
     built = queued_before - level;
     lo    = built_surely(x);
     hi    = built_possibly(x);
@@ -547,7 +564,7 @@ class dmp_mc_model;
                      level, x, queued_before, lo, hi));
       return;
     end
-    for (int i = 0; i < built; i++) if (x < events[i].build_hi) events[i].build_hi = x;
+    if (built > 0) set_build_hi(built - 1, x);
     for (int i = built; i < events.size(); i++)
       if (x + 1 > events[i].not_built_before) events[i].not_built_before = x + 1;
     mark_dirty();
@@ -560,15 +577,17 @@ class dmp_mc_model;
   // ---------------------------------------------------------------------------
   // Triggers
   // ---------------------------------------------------------------------------
-  // 1 accepted, 0 lost, -1 undecided, for a trigger in the cycle after now
-  function int trigger_outcome(bit [7:0] id);
+  // 1 accepted, 0 lost, -1 undecided, for a trigger that sees the events
+  // built up to cycle upto (by default the cycle after now)
+  function int trigger_outcome(bit [7:0] id, longint upto = -1);
     int lo;
     int hi;
     bit accept_lo;
     bit accept_hi;
     if (deferred) return -1;
-    lo        = built_surely(now);
-    hi        = built_possibly(now);
+    if (upto < 0) upto = now;
+    lo        = built_surely(upto);
+    hi        = built_possibly(upto);
     accept_lo = trigger_fits(id, lo);
     accept_hi = trigger_fits(id, hi);
     if (accept_lo == accept_hi) return accept_lo;
@@ -592,7 +611,7 @@ class dmp_mc_model;
                           deferred_cycle));
       return;
     end
-    outcome = trigger_outcome(id);
+    outcome = trigger_outcome(id, t - 1);
     if (outcome < 0) begin
       if (sync_read) begin
         deferred       = 1'b1;
@@ -602,8 +621,8 @@ class dmp_mc_model;
       end
       undecided_triggers++;
       not_clear($sformatf("trigger ID %0d: queue level %0d to %0d, accepted or lost is open", id,
-                          events.size() - built_possibly(now), events.size() - built_surely(now)));
-      outcome = trigger_fits(id, built_surely(now));
+                          events.size() - built_possibly(t - 1), events.size() - built_surely(t - 1)));
+      outcome = trigger_fits(id, built_surely(t - 1));
     end
     take_trigger(t, id, outcome == 1);
   endfunction
@@ -619,7 +638,7 @@ class dmp_mc_model;
         cover_trigger_duplicate++;
       end
       lost_pending = 1'b1;
-      trig_lost_count.step(t, t);
+      trig_lost_count.step(t, t + MC_COUNT_LATENCY);
       if (trace) $display("model: cycle %0d: trigger ID %0d lost", t, id);
       return;
     end
@@ -650,7 +669,7 @@ class dmp_mc_model;
                      queued_before, built_surely(deferred_cycle - 1), built_possibly(deferred_cycle - 1)));
       built = built_surely(deferred_cycle - 1);
     end
-    for (int i = 0; i < built; i++) if (deferred_cycle - 1 < events[i].build_hi) events[i].build_hi = deferred_cycle - 1;
+    if (built > 0) set_build_hi(built - 1, deferred_cycle - 1);
     for (int i = built; i < events.size(); i++)
       if (deferred_cycle > events[i].not_built_before) events[i].not_built_before = deferred_cycle;
     take_trigger(deferred_cycle, deferred_id, trigger_fits(deferred_id, built));
@@ -734,16 +753,18 @@ class dmp_mc_model;
 
     // rate check first, then decode errors
     if (t - chip.last_passed < MC_MIN_SPACING) begin
-      foreach (chip.worlds[w]) chip.worlds[w].count[CNT_RATE].step(t, t);
+      foreach (chip.worlds[w]) chip.worlds[w].count[CNT_RATE].step(t + MC_COUNT_LATENCY, t + MC_COUNT_LATENCY);
       return;
     end
     chip.last_passed = t;
     snapshot         = chip.worlds;
     foreach (snapshot[w]) begin
       if (error) begin
-        snapshot[w].count[CNT_DECODE].step(t, t);
-        if (snapshot[w].open != null && !snapshot[w].resync && !snapshot[w].protocol)
+        snapshot[w].count[CNT_DECODE].step(t + MC_COUNT_LATENCY, t + MC_COUNT_LATENCY);
+        if (snapshot[w].open != null && !snapshot[w].resync && !snapshot[w].protocol) begin
           snapshot[w].open.flags[FLAG_CORRUPT] = 1'b1;
+          snapshot[w].open.idle_run            = 0;
+        end
       end else begin
         world_word(chip, snapshot[w], t, data, ctrl);
       end
@@ -751,11 +772,10 @@ class dmp_mc_model;
   endfunction
 
   function void discard_open(dmp_mc_world world, longint t);
-    // A fragment dropped whole may already have left its drop entry. A FORMAT
-    // or TRUNCATED step of a discarded fragment may have been counted.
-    if (world.open.dropping) not_clear($sformatf("chip %0d disabled while a fragment is dropped", world.chip));
+    // A FORMAT or TRUNCATED step of a discarded fragment may have been counted.
     if (world.open.flags[FLAG_FORMAT]) world.count[CNT_FORMAT].step(world.open.open_cycle, t, -1, 1'b1);
     if (world.open.over) world.count[CNT_TRUNCATED].step(world.open.over_cycle, t, -1, 1'b1);
+    if (world.open.dropping) world.count[CNT_TRUNCATED].step(world.open.drop_cycle, t, -1, 1'b1);
     world.open = null;
   endfunction
 
@@ -767,14 +787,15 @@ class dmp_mc_model;
       if (ctrl && (kind == HDR_TRIGGER || kind == HDR_TIMEOUT)) begin
         world.resync = 1'b0;
       end else begin
-        if (!(ctrl && kind == HDR_IDLE)) world.count[CNT_RESYNC].step(t, t);
+        if (!(ctrl && kind == HDR_IDLE)) world.count[CNT_RESYNC].step(t + MC_COUNT_LATENCY, t + MC_COUNT_LATENCY);
         return;
       end
     end
     if (world.protocol) begin
       if (ctrl && (kind == HDR_TRIGGER || kind == HDR_TIMEOUT)) world.protocol = 1'b0;
       else begin
-        if (!(ctrl && kind == HDR_IDLE)) world.count[CNT_PROTOCOL].step(t, t);
+        if (!(ctrl && kind == HDR_IDLE))
+          world.count[CNT_PROTOCOL].step(t + MC_COUNT_LATENCY, t + MC_COUNT_LATENCY);
         return;
       end
     end
@@ -796,7 +817,7 @@ class dmp_mc_model;
       HDR_STREAM: begin
         close_fragment(world, t);
         world.protocol = 1'b1;
-        world.count[CNT_PROTOCOL].step(t, t);
+        world.count[CNT_PROTOCOL].step(t + MC_COUNT_LATENCY, t + MC_COUNT_LATENCY);
       end
       HDR_TRIGGER: trigger_header(chip, world, t, data);
       default:     timeout_header(chip, world, t, data);
@@ -807,7 +828,7 @@ class dmp_mc_model;
     dmp_mc_fragment open;
     open = world.open;
     if (open == null) begin
-      world.count[CNT_PROTOCOL].step(t, t);
+      world.count[CNT_PROTOCOL].step(t + MC_COUNT_LATENCY, t + MC_COUNT_LATENCY);
       return;
     end
     open.idle_run = 0;
@@ -871,6 +892,7 @@ class dmp_mc_model;
   function void timeout_header(dmp_mc_chip_model chip, dmp_mc_world world, longint t, bit [31:0] data);
     dmp_mc_fragment open;
     bit [7:0]       id;
+    bit             second;
     id = data[17:10];
     if (world.open != null && world.open.id == id) begin
       world.open.flags[FLAG_CHIP_TIMEOUT] = 1'b1;
@@ -878,6 +900,7 @@ class dmp_mc_model;
       close_fragment(world, t);
       return;
     end
+    second = world.open != null;
     close_fragment(world, t);
     open              = new();
     open.id           = id;
@@ -888,7 +911,7 @@ class dmp_mc_model;
     open.flags[FLAG_CHIP_TIMEOUT] = 1'b1;
     world.open        = open;
     if (queue_room(chip, world, t) && store_words(chip, world, t, 1)) open.words.push_back(32'h0);
-    close_fragment(world, t);
+    close_fragment(world, t, second ? MC_CLOSE_LATENCY + 1 : MC_CLOSE_LATENCY);
   endfunction
 
   function void end_crossing(dmp_mc_fragment open);
@@ -898,25 +921,21 @@ class dmp_mc_model;
   // ---------------------------------------------------------------------------
   // Close, drop and room
   // ---------------------------------------------------------------------------
-  function void close_fragment(dmp_mc_world world, longint t);
+  // A descriptor, or the drop entry in its place, is visible to the merge a
+  // fixed latency after the word or condition that closes the fragment.
+  function void close_fragment(dmp_mc_world world, longint t, int latency = MC_CLOSE_LATENCY);
     dmp_mc_fragment open;
     dmp_mc_entry    entry;
+    longint         seen;
     open = world.open;
     if (open == null) return;
     world.open = null;
+    seen       = t + latency;
 
-    if (open.flags[FLAG_FORMAT]) world.count[CNT_FORMAT].step(open.open_cycle, t + MC_CLOSE_LATENCY);
+    if (open.flags[FLAG_FORMAT]) world.count[CNT_FORMAT].step(open.open_cycle + MC_COUNT_LATENCY, seen);
     if (open.dropping) begin
-      int index;
-      index = world.entry_index(open.drop_serial);
-      if (index >= 0) begin
-        dmp_mc_entry drop_entry = world.entries[index];
-        if (open.drop_change == 0) drop_entry.vis_hi = t + MC_CLOSE_LATENCY;
-        drop_entry.change_hi[open.drop_change] = t + MC_CLOSE_LATENCY;
-        drop_entry.close_cycle = t;
-        world.dirty = 1'b1;
-      end
-      world.count[CNT_TRUNCATED].step(open.drop_cycle, t + MC_CLOSE_LATENCY);
+      place_drop_entry(world, open, t, seen);
+      world.count[CNT_TRUNCATED].step(open.drop_cycle + MC_COUNT_LATENCY, seen);
       return;
     end
 
@@ -926,16 +945,109 @@ class dmp_mc_model;
     entry.serial      = entry_serial++;
     entry.words       = open.words;
     entry.close_cycle = t;
-    entry.vis_lo      = t + 1;
-    entry.vis_hi      = t + MC_CLOSE_LATENCY;
+    entry.vis_lo      = seen;
+    entry.vis_hi      = seen;
     entry.ids         = '{open.id};
-    entry.change_lo   = '{t + 1};
-    entry.change_hi   = '{t + MC_CLOSE_LATENCY};
+    entry.change_lo   = '{seen};
+    entry.change_hi   = '{seen};
     world.add_entry(entry);
-    world.count[CNT_FRAGMENTS].step(t, t + MC_CLOSE_LATENCY);
-    if (open.over) world.count[CNT_TRUNCATED].step(open.over_cycle, t + MC_CLOSE_LATENCY);
+    world.count[CNT_FRAGMENTS].step(seen, seen);
+    if (open.over) world.count[CNT_TRUNCATED].step(open.over_cycle + MC_COUNT_LATENCY, seen);
     if (trace)
       $display("model: cycle %0d: chip %0d world %0d closes %s", t, world.chip, world.serial, entry.text());
+  endfunction
+
+  // 1 if the ID is in the map of queued IDs in every cycle from lo to hi, 0
+  // if in none, -1 if that is open. The mark is set the cycle after the
+  // trigger and cleared the cycle after its event is built.
+  function int id_queued(bit [7:0] id, longint lo, longint hi);
+    for (int i = events.size() - 1; i >= 0 && i >= events.size() - 2 * MC_TRIG_DEPTH; i--) begin
+      if (events[i].id != id || events[i].accept >= hi) continue;
+      if (build_hi_of(i) < lo) continue;
+      if (events[i].accept < lo && build_lo_of(i) >= hi) return 1;
+      return -1;
+    end
+    return 0;
+  endfunction
+
+  // A drop entry takes the place of the dropped fragment's descriptor, or
+  // renames the drop entry that ends the queue unless that one is at the
+  // head. A fragment whose trigger is not queued leaves no entry.
+  function void place_drop_entry(dmp_mc_world world, dmp_mc_fragment open, longint t, longint seen);
+    int     last;
+    int     choice;
+    int     queued_now;
+    longint border;
+    last   = world.entries.size() - 1;
+    border = frontier(world);
+
+    queued_now = id_queued(open.id, t, seen);
+    if (queued_now == 0) return;
+    if (queued_now < 0) begin
+      dmp_mc_world other;
+      undecided_drop_entry++;
+      other        = world.copy();
+      other.serial = ++world_serial;
+      other.origin = $sformatf("drop entry of ID %0d left or not at cycle %0d", open.id, t);
+      add_world(chips[world.chip], other);
+    end
+
+    // 0 new entry, 1 rename, 2 open
+    choice = 0;
+    if (last >= 0 && world.entries[last].drop) begin
+      bit last_present;
+      bit last_gone;
+      bit earlier_present;
+      bit earlier_open;
+      last_present    = leave_lo_of(world, last, border) > seen;
+      last_gone       = world.leave_hi(last, this) < t;
+      earlier_present = 1'b0;
+      earlier_open    = 1'b0;
+      for (int i = 0; i < last; i++) begin
+        if (leave_lo_of(world, i, border) > seen) earlier_present = 1'b1;
+        else if (world.leave_hi(i, this) >= t) earlier_open = 1'b1;
+      end
+      if (last_gone || (!earlier_present && !earlier_open)) choice = 0;
+      else if (last_present && earlier_present) choice = 1;
+      else choice = 2;
+    end
+    if (choice == 2) begin
+      dmp_mc_world other;
+      undecided_drop_entry++;
+      other        = world.copy();
+      other.serial = ++world_serial;
+      other.origin = $sformatf("drop entry renamed or new at cycle %0d", t);
+      rename_drop(other, last, open.id, seen);
+      add_world(chips[world.chip], other);
+      choice = 0;
+    end
+    if (choice == 1) begin
+      rename_drop(world, last, open.id, seen);
+      return;
+    end
+    begin
+      dmp_mc_entry entry = new();
+      entry.serial      = entry_serial++;
+      entry.drop        = 1'b1;
+      entry.close_cycle = t;
+      entry.vis_lo      = seen;
+      entry.vis_hi      = seen;
+      entry.ids         = '{open.id};
+      entry.change_lo   = '{seen};
+      entry.change_hi   = '{seen};
+      world.add_entry(entry);
+    end
+    if (trace) $display("model: cycle %0d: chip %0d world %0d drop entry ID %0d", t, world.chip, world.serial, open.id);
+  endfunction
+
+  function void rename_drop(dmp_mc_world world, int index, bit [7:0] id, longint seen);
+    dmp_mc_entry entry;
+    entry = world.entries[index];
+    entry.ids.push_back(id);
+    entry.change_lo.push_back(seen);
+    entry.change_hi.push_back(seen);
+    world.dirty = 1'b1;
+    cover_drop_update++;
   endfunction
 
   // earliest cycle at which an entry that no decided event took can leave
@@ -1007,96 +1119,45 @@ class dmp_mc_model;
 
   function void add_world(dmp_mc_chip_model chip, dmp_mc_world world);
     if (chip.worlds.size() >= MC_WORLDS_MAX) begin
-      not_clear($sformatf("chip %0d has %0d undecided states", chip.chip, chip.worlds.size()));
+      if (!chip.crowded) not_clear($sformatf("chip %0d has %0d undecided states", chip.chip, chip.worlds.size()));
+      chip.crowded = 1'b1;
       return;
     end
     chip.worlds.push_back(world);
   endfunction
 
-  // Drop the open fragment whole. Its drop entry takes the place of its
-  // descriptor, or renames the drop entry that ends the queue.
+  // Drops the open fragment whole; its entry comes at its close.
   function void drop_fragment(dmp_mc_chip_model chip, dmp_mc_world world, longint t);
     dmp_mc_fragment open;
-    int             last;
-    int             choice;
     open            = world.open;
     open.dropping   = 1'b1;
     open.drop_cycle = t;
     open.words      = {};
-    last            = world.entries.size() - 1;
-
-    // 0 new entry, 1 rename, 2 open
-    choice = 0;
-    if (last >= 0 && world.entries[last].drop) begin
-      if (leave_lo_of(world, last, frontier(world)) > t + MC_CLOSE_LATENCY) choice = 1;
-      else if (world.leave_hi(last, this) < t) choice = 0;
-      else choice = 2;
-    end
-    if (choice == 2) begin
-      dmp_mc_world other;
-      undecided_drop_entry++;
-      other        = world.copy();
-      other.serial = ++world_serial;
-      other.origin = $sformatf("drop entry renamed or new at cycle %0d", t);
-      rename_drop(other, other.entries.size() - 1, t);
-      add_world(chip, other);
-      choice = 0;
-    end
-    if (choice == 1) begin
-      rename_drop(world, last, t);
-      return;
-    end
-    begin
-      dmp_mc_entry entry = new();
-      entry.serial      = entry_serial++;
-      entry.drop        = 1'b1;
-      entry.close_cycle = MC_NEVER;
-      entry.vis_lo      = t + 1;
-      entry.vis_hi      = MC_NEVER;
-      entry.ids         = '{open.id};
-      entry.change_lo   = '{t + 1};
-      entry.change_hi   = '{MC_NEVER};
-      world.add_entry(entry);
-      open.drop_serial = entry.serial;
-      open.drop_change = 0;
-    end
     if (trace) $display("model: cycle %0d: chip %0d world %0d drops fragment ID %0d", t, world.chip, world.serial, open.id);
-  endfunction
-
-  function void rename_drop(dmp_mc_world world, int index, longint t);
-    dmp_mc_entry entry;
-    entry = world.entries[index];
-    entry.ids.push_back(world.open.id);
-    entry.change_lo.push_back(t + 1);
-    entry.change_hi.push_back(MC_NEVER);
-    world.open.drop_serial = entry.serial;
-    world.open.drop_change = entry.ids.size() - 1;
-    world.dirty            = 1'b1;
-    cover_drop_update++;
   endfunction
 
   // ---------------------------------------------------------------------------
   // Merge
   // ---------------------------------------------------------------------------
-  function bit queued(bit [7:0] id, longint t, dmp_mc_event e, bit late);
+  // IDs in the map in cycle t: the event's own and those of triggers
+  // accepted behind it before t
+  function bit queued(bit [7:0] id, longint t, dmp_mc_event e);
     if (id == e.id) return 1'b1;
     for (int i = e.serial + 1; i < events.size(); i++) begin
-      if (events[i].accept + (late ? view_lag : 0) > t) break;
+      if (events[i].accept >= t) break;
       if (events[i].id == id) return 1'b1;
     end
     return 1'b0;
   endfunction
 
   // One decision under one reading of the open cycles, null while it waits
-  // on cycles not seen yet. combo bits: 0 late start, 1 late entries, 2 late
-  // view of lock and deadline, 3 late view of new triggers.
+  // on cycles not seen yet. The merge examines the chip in every cycle from
+  // the one after the start, and two cycles after a discard. combo bit 0
+  // takes the latest start, bit 1 the latest entry of each descriptor.
   function dmp_mc_outcome evaluate(dmp_mc_chip_model chip, dmp_mc_world world, dmp_mc_event e, int combo,
                                    output longint retry);
     bit            entry_late;
-    bit            view_late;
-    bit            accept_late;
     longint        t;
-    longint        deadline;
     int            i;
     int            stale;
     int            drops;
@@ -1104,20 +1165,17 @@ class dmp_mc_model;
     longint        pops[$];
     dmp_mc_outcome result;
 
-    entry_late  = combo[1];
-    view_late   = combo[2];
-    accept_late = combo[3];
-    t           = combo[0] ? e.s_hi : e.s_lo;
-    deadline    = e.deadline + (view_late ? view_lag : 0);
-    i           = world.head;
-    stale       = 0;
-    drops       = 0;
-    waited      = 1'b0;
-    retry       = MC_NEVER;
+    entry_late = combo[1];
+    t          = (combo[0] ? e.s_hi : e.s_lo) + 1;
+    i          = world.head;
+    stale      = 0;
+    drops      = 0;
+    waited     = 1'b0;
+    retry      = MC_NEVER;
 
     forever begin
       longint next;
-      if (t > now || (deferred && t >= deferred_cycle)) begin
+      if (t > now || (deferred && t > deferred_cycle)) begin
         retry = t;
         return null;
       end
@@ -1130,11 +1188,12 @@ class dmp_mc_model;
         if (vis <= t) begin
           bit [7:0] id;
           id = entry.id_at(t, entry_late);
-          if (!queued(id, t, e, accept_late)) begin
+          if (!queued(id, t, e)) begin
             if (!entry.drop) stale++;
             else drops++;
             pops.push_back(t);
             i++;
+            t += 2;
             continue;
           end
           result = new();
@@ -1156,23 +1215,22 @@ class dmp_mc_model;
         end
         next = vis;
       end
-      if (!chip.locked_at(t - (view_late ? view_lag : 0))) begin
+      if (!chip.locked_at(t)) begin
         result      = new();
         result.kind = OUT_LINK;
         break;
       end
-      if (t >= deadline) begin
+      if (t >= e.deadline) begin
         result      = new();
         result.kind = OUT_LATE;
         break;
       end
       begin
         longint border;
-        border = chip.next_edge(t - (view_late ? view_lag : 0));
-        if (border != MC_NEVER) border += (view_late ? view_lag : 0);
+        border = chip.next_edge(t);
         if (border < next) next = border;
       end
-      if (deadline < next) next = deadline;
+      if (e.deadline < next) next = e.deadline;
       if (next <= t) next = t + 1;
       t      = next;
       waited = 1'b1;
@@ -1181,11 +1239,11 @@ class dmp_mc_model;
     result.serial          = e.serial;
     result.drops_discarded = drops;
     result.waited          = waited;
-    result.stale    = stale;
-    result.consumed = i - world.head;
-    result.dec_lo   = t;
-    result.dec_hi   = t + view_lag;
-    result.pop_lo   = pops;
+    result.stale           = stale;
+    result.consumed        = i - world.head;
+    result.dec_lo          = t;
+    result.dec_hi          = t;
+    result.pop_lo          = pops;
     make_block(world.chip, world, result);
     return result;
   endfunction
@@ -1256,7 +1314,9 @@ class dmp_mc_model;
         if (!e.chip_done[c]) done = 1'b0;
         if (chip_lo > lo) lo = chip_lo;
       end
-      if (lo > e.build_lo) e.build_lo = lo;
+      // the header is offered two cycles after the last decision, and the
+      // event is built the cycle after its last word
+      if (lo + 3 > e.build_lo) e.build_lo = lo + 3;
       if (e.not_built_before > e.build_lo) e.build_lo = e.not_built_before;
       if (!done) return;
       e.decided = 1'b1;
@@ -1345,7 +1405,7 @@ class dmp_mc_model;
     world.early_lo = MC_NEVER;
     retry_min      = MC_NEVER;
     pending        = 1'b0;
-    for (int combo = 0; combo < 16; combo++) begin
+    for (int combo = 0; combo < 4; combo++) begin
       dmp_mc_outcome result;
       longint        retry;
       bit            known;
@@ -1432,6 +1492,19 @@ class dmp_mc_model;
       if (s < sure) sure = s;
       if (p > possible) possible = p;
     end
+  endfunction
+
+  // keeps the worlds whose count agrees with a read, where any does
+  function void chip_count_seen(int c, int field, longint x, longint value);
+    dmp_mc_world kept[$];
+    if (chips[c].worlds.size() < 2) return;
+    foreach (chips[c].worlds[w]) begin
+      longint s;
+      longint p;
+      chips[c].worlds[w].count[field].bounds(x, this, s, p);
+      if (value >= s && value <= p) kept.push_back(chips[c].worlds[w]);
+    end
+    if (kept.size() > 0) chips[c].worlds = kept;
   endfunction
 
   function void chip_count_clear(int c, int field, longint at);

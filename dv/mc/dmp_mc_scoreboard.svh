@@ -23,10 +23,6 @@ class dmp_mc_scoreboard;
   longint               events_cut;
   longint               events_dropped_by_reset;
   longint               undecided_resolved;
-  longint               timeout_empty_either;
-  longint               timeout_empty_set;
-  longint               absent_empty_either;
-  longint               absent_empty_set;
   longint               empty_blocks;
   longint               trig_lost_events;
   longint               flags_seen[MC_FLAGS];
@@ -164,8 +160,8 @@ class dmp_mc_scoreboard;
       bit            expect_bcid;
 
       if (!e.sample[c]) begin
-        if (header[11 + c]) absent_empty_set++;
-        absent_empty_either++;
+        if (header[11 + c])
+          fail(cycle, $sformatf("event %0d (ID %0d): EMPTY bit %0d set for a disabled chip", e.serial, e.id, c));
         continue;
       end
       got.block(b, block);
@@ -206,13 +202,9 @@ class dmp_mc_scoreboard;
       if (chosen.kind == OUT_TRUNC && chosen.trunc_leave) trunc_leaves++;
       if (chosen.kind == OUT_TRUNC && !chosen.trunc_leave) trunc_stays++;
 
-      // EMPTY, open for a block of a lone type-3 header
-      if (chosen.timeout_only) begin
-        timeout_empty_either++;
-        if (header[11 + c]) timeout_empty_set++;
-      end else if (header[11 + c] != (chosen.kind != OUT_MATCH)) begin
+      // EMPTY marks a block without a fragment
+      if (header[11 + c] != (chosen.kind != OUT_MATCH))
         fail(cycle, $sformatf("event %0d (ID %0d): EMPTY bit %0d is %0d", e.serial, e.id, c, header[11 + c]));
-      end
       if (chosen.kind != OUT_MATCH) empty_blocks++;
 
       // BCID against the first block with crossings

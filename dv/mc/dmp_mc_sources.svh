@@ -72,6 +72,8 @@ class dmp_mc_chip_source;
   longint         late_until   = -1;
   longint         extra_at     = -1;
   dmp_mc_word_t   extra;
+  longint         forced_at    = -1;
+  dmp_mc_word_t   forced;
 
   // statistics
   longint         sent_words;
@@ -111,6 +113,14 @@ class dmp_mc_chip_source;
 
   function bit busy();
     return words.size() > 0 || readouts.size() > 0;
+  endfunction
+
+  // one word in a given cycle, ahead of the queue and outside the spacing
+  function void word_at(longint cycle, bit [31:0] data, bit ctrl);
+    forced_at    = cycle;
+    forced.data  = data;
+    forced.ctrl  = ctrl;
+    forced.error = 1'b0;
   endfunction
 
   function void lock_low(longint from_cycle, longint cycles);
@@ -221,6 +231,15 @@ class dmp_mc_chip_source;
     vif.chip_ctrl[chip]   = rng.chance(500);
     vif.chip_error[chip]  = rng.chance(100);
     vif.chip_data[chip]   = 32'(rng.next());
+
+    if (cycle == forced_at) begin
+      vif.chip_valid[chip] = 1'b1;
+      vif.chip_data[chip]  = forced.data;
+      vif.chip_ctrl[chip]  = forced.ctrl;
+      vif.chip_error[chip] = 1'b0;
+      if (next_slot < cycle + spacing) next_slot = cycle + spacing;
+      return;
+    end
 
     // a word inside the spacing, to be dropped by the rate check
     if (cycle == extra_at) begin

@@ -675,15 +675,13 @@ class dmp_mc_tests;
       first = from + 20;
       env.schedule_reset(from, 20);
       env.trig.at(first, 8'hEE);
-      env.chips[2].pause_until = first;
-      env.chips[2].next_slot   = first;
-      env.chips[2].push(chip_header_word(HDR_TRIGGER, 5, 8'hEE, 0), 1'b1);
+      env.chips[2].word_at(first, chip_header_word(HDR_TRIGGER, 5, 8'hEE, 0), 1'b1);
       env.uplink.inject_return(32'h0000_0000, 1'b0, first);
       request = env.apb.post(1'b0, round == 0 ? MC_ADDR_CTRL : MC_ADDR_STATUS, 0, first - round);
       request.in_reset_ok = 1'b1;
       env.trig.stop();
       env.wait_until(first + 50);
-      if (!request.done || request.done_cycle != first + MC_APB_WAITS)
+      if (!request.done || request.done_cycle != first + MC_APB_WAITS + (round == 0 ? 1 : 0))
         env.fail($sformatf("access set up in cycle %0d answered in cycle %0d", first - round, request.done_cycle));
       start();
       env.trig.start(env.cycle);
