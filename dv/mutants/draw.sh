@@ -15,7 +15,7 @@
 # because rows leave it only when they no longer build or their line is gone.
 # A later draw adds rows after the live ones, skips lines that a row already
 # holds, and tops up the units and classes that fell short of their share.
-# The first draw of a companion block adds its own rows in the same way, with
+# The draws of a companion block add its own rows in the same way, with
 # shares taken over that block's units alone.
 set -euo pipefail
 
@@ -61,8 +61,8 @@ case $block in
            slot_store event_builder regfile timebase fifo ram_sp) ;;
   cluster_finder)
     units=(cf_input cf_table cf_walk cf_encode cf_output cf_regfile)
-    if ((append == 0)) || grep -q $'\tcf_[a-z]*\t' "$table"; then
-      echo "error: the cluster finder's first draw adds its rows once (-a COUNT)" >&2
+    if ((append == 0)); then
+      echo "error: the cluster finder's rows are added to the table (-a COUNT)" >&2
       exit 1
     fi ;;
   *) echo "error: no block $block" >&2; exit 2 ;;
@@ -249,6 +249,8 @@ def refill(count, table, quota_file):
             live[key] = live.get(key, 0) + 1
     rows = [line.split() for line in sys.stdin]
     units = [r[0] for r in rows]
+    # rows of other blocks have shares of their own
+    live = {key: n for key, n in live.items() if key[0] in units}
     free = {(r[0], "control"): int(r[1]) for r in rows}
     free.update({(r[0], "datapath"): int(r[2]) for r in rows})
     target = {}
@@ -330,10 +332,15 @@ for unit in "${units[@]}"; do
   awk -F'\t' -v u="$unit" '$1 == u { n[$4]++ }
     END { printf "%s %d %d\n", u, n["control"], n["datapath"] }' "$work/candidates.tsv"
 done > "$work/counts"
-if [[ $block != eoc ]]; then
+# live rows of this block's units
+live=0
+if [[ -f $table ]]; then
+  live=$(awk -F'\t' -v units=" ${units[*]} " '/^M[0-9]+\t/ && index(units, " " $4 " ") { n++ }
+    END { print n + 0 }' "$table")
+fi
+if [[ $block != eoc ]] && ((live == 0)); then
   operators quota "$append" "$((append / 2))" < "$work/counts" > "$work/quota"
 elif ((append > 0)); then
-  live=$(grep -cE '^M[0-9]+'$'\t' "$table" || true)
   operators quota "$((live + append))" "$(((live + append) / 2))" < "$work/counts" > "$work/share"
   operators refill "$append" "$table" "$work/share" < "$work/counts" > "$work/quota"
 else
