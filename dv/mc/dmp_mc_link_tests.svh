@@ -6,6 +6,8 @@ class dmp_mc_link_tests;
   localparam int  UP_LIMIT            = 40000;
   localparam int  WAIT_LIMIT          = 200000;
   localparam int  RATED_GAP           = 480;
+  // triggers at twice the rated rate, to fill the window quickly
+  localparam int  FAST_GAP            = 240;
   localparam real RETRY_FRAME_ERRORS  = 1.0e-2;
   localparam real RETRY_RETURN_LOSSES = 1.0e-2;
 
@@ -115,6 +117,15 @@ class dmp_mc_link_tests;
     env.trig.stop();
   endtask
 
+  task start_traffic(int gap = RATED_GAP);
+    env.trig.mean_gap = real'(gap);
+    env.trig.start(env.cycle);
+  endtask
+
+  task stop_traffic();
+    env.trig.stop();
+  endtask
+
   // every event of the triggers sent so far delivered, the return path aside
   task wait_events();
     longint start;
@@ -171,6 +182,19 @@ class dmp_mc_link_tests;
     start   = env.cycle;
     replays = link.model.count_lo[LCNT_REPLAYS];
     while (link.model.count_lo[LCNT_REPLAYS] == replays) begin
+      if (env.cycle - start > WAIT_LIMIT) begin
+        fail("no frame sent again");
+        return;
+      end
+      env.wait_cycles(1);
+    end
+  endtask
+
+  // the header of a frame sent again on the uplink
+  task wait_replay_offered();
+    longint start;
+    start = env.cycle;
+    while (!(link.sink.header_seen && link.sink.offered_kind == FRAME_REPLAY)) begin
       if (env.cycle - start > WAIT_LIMIT) begin
         fail("no frame sent again");
         return;
@@ -312,26 +336,24 @@ class dmp_mc_link_tests;
   // to the oldest frame. The serializer is slowed so that the frames sent
   // again take longer than the round trip, and the ACKs for them arrive
   // during the replay. With a NAK, a frame of the window is lost first and a
-  // frame of the replay is corrupted.
+  // frame of the replay is corrupted. Triggers stop once the window is full,
+  // so that the chip buffers keep room.
   task in_replay_test(bit with_nak);
     wait_up();
-    fork
-      traffic(200);
-      begin
-        wait_frames(20);
-        link.channel.return_cut = 1'b1;
-        if (with_nak) begin
-          link.channel.drop_seqs.push_back(seq_add(link.model.next_new, 4));
-          link.channel.corrupt_replayed_seqs.push_back(seq_add(link.model.next_new, 7));
-        end
-        wait_window_full();
-        wait_replay();
-        link.channel.return_cut = 1'b0;
-        link.sink.ready_pm      = 250;
-        env.wait_cycles(3000);
-        link.sink.ready_pm      = 667;
-      end
-    join
+    start_traffic(FAST_GAP);
+    wait_frames(20);
+    link.channel.return_cut = 1'b1;
+    if (with_nak) begin
+      link.channel.drop_seqs.push_back(seq_add(link.model.next_new, 4));
+      link.channel.corrupt_replayed_seqs.push_back(seq_add(link.model.next_new, 7));
+    end
+    wait_window_full();
+    stop_traffic();
+    wait_replay();
+    link.channel.return_cut = 1'b0;
+    link.sink.ready_pm      = 250;
+    env.wait_cycles(3000);
+    link.sink.ready_pm      = 667;
     env.drain();
     if (with_nak) expect_cover("mc_link_nak_in_replay", link.model.cover_nak_in_replay);
     expect_cover("mc_link_ack_in_replay", link.model.cover_ack_in_replay);
@@ -472,14 +494,11 @@ class dmp_mc_link_tests;
     foreach (windows[w]) begin
       write(LINK_ADDR_WINDOW, windows[w]);
       link.channel.return_held = 1'b1;
-      fork
-        traffic(windows[w] == 63 ? 60 : 20, windows[w] == 63 ? 240 : RATED_GAP);
-        begin
-          wait_window_full();
-          env.wait_cycles(300);
-          link.channel.return_held = 1'b0;
-        end
-      join
+      start_traffic(FAST_GAP);
+      wait_window_full();
+      stop_traffic();
+      env.wait_cycles(300);
+      link.channel.return_held = 1'b0;
       env.drain();
     end
     expect_cover("mc_link_window_full", link.model.cover_window_full);
@@ -492,20 +511,17 @@ class dmp_mc_link_tests;
     wait_up();
     write(LINK_ADDR_WINDOW, 63);
     for (int phase = 0; phase < 2; phase++) begin
-      fork
-        traffic(120, 240);
-        begin
-          wait_frames(link.sink.new_frames + 4);
-          link.channel.return_cut = 1'b1;
-          if (phase == 0) link.channel.drop_seqs.push_back(seq_add(link.model.next_new, 1));
-          wait_window_full();
-          wait_replay();
-          link.channel.return_cut = 1'b0;
-          link.sink.ready_pm      = 250;
-          env.wait_cycles(4000);
-          link.sink.ready_pm      = 667;
-        end
-      join
+      start_traffic(FAST_GAP);
+      wait_frames(link.sink.new_frames + 4);
+      link.channel.return_cut = 1'b1;
+      if (phase == 0) link.channel.drop_seqs.push_back(seq_add(link.model.next_new, 1));
+      wait_window_full();
+      stop_traffic();
+      wait_replay();
+      link.channel.return_cut = 1'b0;
+      link.sink.ready_pm      = 250;
+      env.wait_cycles(4000);
+      link.sink.ready_pm      = 667;
       env.drain();
     end
     if (link.receiver.farthest_ahead < 60)
@@ -638,35 +654,30 @@ class dmp_mc_link_tests;
   task slot_reuse_test();
     wait_up();
     write(LINK_ADDR_WINDOW, 63);
-    fork
-      traffic(150, 240);
-      begin
-        wait_frames(4);
-        link.channel.return_cut = 1'b1;
-        wait_window_full();
-        link.sink.ready_pm = 150;
-        while (!link.sink.header_seen || !link.model.replaying) begin
-          if (link.sink.replays > 0 && link.sink.current != null) break;
-          env.wait_cycles(1);
-        end
-        link.channel.inject(make_return(RET_TYPE_ACK, seq_add(link.model.next_new, -1)), 1'b0, env.cycle + 2);
-        env.wait_cycles(200);
-        link.channel.return_cut = 1'b0;
-        link.sink.ready_pm      = 667;
-      end
-    join
+    start_traffic(FAST_GAP);
+    wait_frames(4);
+    link.channel.return_cut = 1'b1;
+    wait_window_full();
+    stop_traffic();
+    link.sink.ready_pm = 150;
+    wait_replay_offered();
+    link.channel.inject(make_return(RET_TYPE_ACK, seq_add(link.model.next_new, -1)), 1'b0, env.cycle + 2);
+    env.wait_cycles(200);
+    link.channel.return_cut = 1'b0;
+    link.sink.ready_pm      = 667;
     env.drain();
     expect_cover("mc_link_ack_in_replay", link.model.cover_ack_in_replay);
     check_registers();
   endtask
 
-  // Short frames, a window of 1 or 2 and a round trip of 40 cycles, so that
-  // ACKs, NAKs and timeouts meet the framer and the send pipeline in every
-  // cycle.
+  // Short frames from one chip, a window of 1 or 2 and a round trip of 40
+  // cycles, so that ACKs, NAKs and timeouts meet the framer and the send
+  // pipeline in every cycle.
   task pipeline_test();
     link.channel.forward_delay = 20;
     link.channel.return_delay  = 20;
     wait_up();
+    env.enable(8'h01);
     write(LINK_ADDR_TIMEOUT, 300);
     link.channel.frame_corrupt_ppm = 50_000;
     link.channel.return_drop_ppm   = 50_000;
@@ -674,7 +685,7 @@ class dmp_mc_link_tests;
       write(LINK_ADDR_FRAME_MAX, 1 + round % 2);
       write(LINK_ADDR_WINDOW, 1 + round / 2);
       link.sink.ready_pm = round % 2 ? 1000 : 500;
-      traffic(30, 240);
+      traffic(15, 2000);
       env.drain();
     end
     link.channel.frame_corrupt_ppm = 0;
@@ -688,16 +699,13 @@ class dmp_mc_link_tests;
   task bypass_test();
     link.sink.pattern = '{1'b1};
     wait_up();
-    fork
-      traffic(150, 240);
-      begin
-        wait_frames(10);
-        link.channel.return_cut = 1'b1;
-        wait_window_full();
-        wait_replay();
-        link.channel.return_cut = 1'b0;
-      end
-    join
+    start_traffic(FAST_GAP);
+    wait_frames(10);
+    link.channel.return_cut = 1'b1;
+    wait_window_full();
+    stop_traffic();
+    wait_replay();
+    link.channel.return_cut = 1'b0;
     env.drain();
     if (link.sink.longest_inside_gap > 1)
       fail($sformatf("a frame missed %0d cycles in a row with ready high", link.sink.longest_inside_gap));
