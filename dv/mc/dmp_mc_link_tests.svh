@@ -23,8 +23,12 @@ class dmp_mc_link_tests;
   endfunction
 
   function void fail(string msg);
-    if (link == null) $display("ERROR link test: %s", msg);
-    else link.fail(env.cycle, msg);
+    if (link != null) begin
+      link.fail(env.cycle, msg);
+      return;
+    end
+    $display("ERROR link test: %s", msg);
+    target_misses++;
   endfunction
 
   function bit known(string name);
