@@ -93,7 +93,10 @@ class dmp_mc_chain_env;
     mc.drive();
     if (mc.rst_n && mc.trig.trig) begin
       id = mc.trig.id;
-      foreach (eoc[k]) eoc[k].schedule_trigger(mc.cycle, id);
+      foreach (eoc[k]) begin
+        eoc[k].schedule_trigger(mc.cycle, id);
+        links[k].trigger(mc.cycle, id);
+      end
       for (int c = EOCS; c < MC_CHIPS; c++) mc.chips[c].trigger(mc.cycle, id, bcid_at(mc.cycle));
       triggers_sent++;
       if (first_trigger < 0) first_trigger = mc.cycle;
@@ -313,7 +316,7 @@ class dmp_mc_chain_env;
         fail($sformatf("CHIP_COUNT[%0d] FRAGMENTS reads %0d, the EOC sent %0d readouts and lone type-3 headers", k,
                        chip_count[k][CNT_FRAGMENTS], links[k].fragments()));
       if (links[k].readouts == 0) fail($sformatf("no readout crossed link %0d", k));
-      if (links[k].stream_headers != 0 || links[k].other_words != 0)
+      if (links[k].stream_headers != 0 || links[k].other_words != 0 || links[k].unmatched_readouts != 0)
         fail($sformatf("link %0d carried words outside the triggered format", k));
     end
 

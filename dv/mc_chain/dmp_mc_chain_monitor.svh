@@ -14,6 +14,11 @@ class dmp_mc_chain_monitor;
   longint    words_in;
   longint    words_out;
 
+  // triggers not yet read out, in order
+  bit [7:0]  pending_id[$];
+  longint    pending_cycle[$];
+  longint    trigger_cycle;
+
   // readout at the chip port
   bit        in_readout;
   bit [7:0]  readout_id;
@@ -38,6 +43,8 @@ class dmp_mc_chain_monitor;
   longint    longest_last_crossing;
   longint    run_count[RUN_BINS];
   longint    longest_readout;
+  longint    longest_delay;
+  longint    unmatched_readouts;
   longint    stream_headers;
   longint    other_words;
   int        errors;
@@ -51,6 +58,24 @@ class dmp_mc_chain_monitor;
   function void fail(longint cycle, string msg);
     errors++;
     if (errors <= 20) $display("ERROR link %0d: cycle %0d: %s", link, cycle, msg);
+  endfunction
+
+  function void trigger(longint cycle, bit [7:0] id);
+    pending_id.push_back(id);
+    pending_cycle.push_back(cycle);
+  endfunction
+
+  // Triggers the EOC lost are passed over. Returns -1 for an ID never sent.
+  function longint trigger_of(bit [7:0] id);
+    while (pending_id.size() > 0) begin
+      longint cycle;
+      bit [7:0] next;
+      next  = pending_id.pop_front();
+      cycle = pending_cycle.pop_front();
+      if (next == id) return cycle;
+    end
+    unmatched_readouts++;
+    return -1;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -117,9 +142,10 @@ class dmp_mc_chain_monitor;
           end_run(cycle);
         end else begin
           close_readout(cycle);
-          in_readout   = 1'b1;
-          readout_id   = data[17:10];
-          readout_from = cycle;
+          in_readout    = 1'b1;
+          readout_id    = data[17:10];
+          readout_from  = cycle;
+          trigger_cycle = trigger_of(readout_id);
           readouts++;
           if (data[9:8] != 0) other_words++;
         end
@@ -127,8 +153,18 @@ class dmp_mc_chain_monitor;
         readout_last = cycle;
       end
       2'd3: begin
-        if (in_readout && data[17:10] == readout_id) partial_readouts++;
-        else lone_timeouts++;
+        if (in_readout && data[17:10] == readout_id) begin
+          partial_readouts++;
+          readout_last = cycle;
+        end else begin
+          close_readout(cycle);
+          lone_timeouts++;
+          in_readout    = 1'b1;
+          readout_id    = data[17:10];
+          readout_from  = cycle;
+          readout_last  = cycle;
+          trigger_cycle = trigger_of(readout_id);
+        end
         close_readout(cycle);
       end
       default: begin
@@ -161,6 +197,8 @@ class dmp_mc_chain_monitor;
   // The idle words since the last record or header are left out.
   function void close_readout(longint cycle);
     if (in_readout && readout_last - readout_from > longest_readout) longest_readout = readout_last - readout_from;
+    if (in_readout && trigger_cycle >= 0 && readout_last - trigger_cycle > longest_delay)
+      longest_delay = readout_last - trigger_cycle;
     in_readout   = 1'b0;
     idle_pending = 0;
   endfunction
@@ -180,13 +218,13 @@ class dmp_mc_chain_monitor;
       runs = {runs, $sformatf("%s%0d%s: %0d", b == 1 ? "" : ", ", b, b == RUN_BINS - 1 ? "+" : "", run_count[b])};
     $display("link %0d: %0d words (%0d records, %0d headers, %0d idle), %0d readouts, %0d ended by type 3, %0d lone type-3 headers",
              link, words_out, records, headers, idles, readouts, partial_readouts, lone_timeouts);
-    $display("link %0d: %0.1f records a readout, longest readout %0d cycles", link,
-             readouts > 0 ? real'(records) / readouts : 0.0, longest_readout);
+    $display("link %0d: %0.1f records a readout, longest readout %0d cycles, longest from a trigger to its last word %0d cycles",
+             link, readouts > 0 ? real'(records) / readouts : 0.0, longest_readout, longest_delay);
     $display("link %0d: idle runs inside readouts by length %s, %0d idle words inside in all", link, runs, idles_inside);
     $display("link %0d: longest idle run inside a readout %0d words (trigger %0d, cycle %0d), in a last crossing %0d, IDLE_CLOSE %0d",
              link, longest_run, longest_run_id, longest_run_cycle, longest_last_crossing, idle_close);
-    if (stream_headers > 0 || other_words > 0)
-      $display("link %0d: %0d type-1 headers and %0d words outside a readout or out of order", link, stream_headers,
-               other_words);
+    if (stream_headers > 0 || other_words > 0 || unmatched_readouts > 0)
+      $display("link %0d: %0d type-1 headers, %0d words outside a readout or out of order, %0d readouts of no trigger",
+               link, stream_headers, other_words, unmatched_readouts);
   endfunction
 endclass
