@@ -25,7 +25,6 @@ class dmp_mc_link_model;
   int     released;
   int     next_new = 1;
   bit     replaying;
-  longint last_offer_cycle;
 
   // a release during a replay, and the frames sent again after it
   longint release_cycle = -1;
@@ -126,13 +125,14 @@ class dmp_mc_link_model;
   // ---------------------------------------------------------------------------
   // Frames at the uplink
   // ---------------------------------------------------------------------------
-  function int header_offered(longint cycle, bit [31:0] header);
+  // output_busy_from: the latest cycle before the offer in which the output
+  // was empty or offered the word before the header
+  function int header_offered(longint cycle, bit [31:0] header, longint output_busy_from);
     int     seq;
     longint read_from;
     seq = int'(header[7:0]);
     stepped(cycle);
-    read_from        = (last_offer_cycle < cycle ? last_offer_cycle : cycle) - OFFER_LEAD;
-    last_offer_cycle = cycle;
+    read_from = output_busy_from - OFFER_LEAD;
 
     if (header[27]) begin
       if (phase == PHASE_UP) begin

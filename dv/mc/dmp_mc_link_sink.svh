@@ -28,6 +28,9 @@ class dmp_mc_link_sink;
   dmp_mc_link_frame current;
   bit        header_seen;
   int        offered_kind;
+  longint    last_low_cycle = -1;
+  longint    last_crc_offer = -1;
+  bit        crc_seen;
 
   // frames of this reset, by SEQ
   int               epoch;
@@ -118,6 +121,7 @@ class dmp_mc_link_sink;
       last_done_replay = 1'b0;
       prev_checked  = 1'b0;
       header_seen   = 1'b0;
+      crc_seen      = 1'b0;
       first_valid_after_reset = -1;
       return;
     end
@@ -157,6 +161,11 @@ class dmp_mc_link_sink;
       header_seen = 1'b1;
       header_offered(cycle, data);
     end
+    if (valid && last && !crc_seen) begin
+      crc_seen       = 1'b1;
+      last_crc_offer = cycle;
+    end
+    if (!valid) last_low_cycle = cycle;
 
     if (valid && ready) word_in(cycle, data, first, last);
 
@@ -196,7 +205,10 @@ class dmp_mc_link_sink;
       fail(cycle, $sformatf("data frame header %08h has LENGTH %0d, FRAME_MAX %0d", header,
                             header[12:8], settings.frame_max_bound));
     end
-    offered_kind = model.header_offered(cycle, header);
+    // The sender may have read the frame while the output still held the
+    // word before it, but not before the output last stood empty.
+    offered_kind = model.header_offered(cycle, header,
+                                        last_crc_offer > last_low_cycle ? last_crc_offer : last_low_cycle);
     if (offered_kind == FRAME_REPLAY && last_done_replay && header[7:0] == 8'(last_done_seq + 1) &&
         cycle - last_done_cycle - 1 > longest_replay_gap && pattern.size() == 1 && pattern[0])
       longest_replay_gap = cycle - last_done_cycle - 1;
@@ -225,6 +237,7 @@ class dmp_mc_link_sink;
       frame_done(cycle, current);
       current     = null;
       header_seen = 1'b0;
+      crc_seen    = 1'b0;
     end
   endfunction
 

@@ -428,13 +428,12 @@ class dmp_mc_link_tests;
     check_registers();
   endtask
 
-  // One event in frames of 4 words, then no traffic. Its acknowledgement is
-  // lost, the timeout sends every frame again, and each one is answered with
-  // the same ACK, of which the first releases them all.
+  // One event, fewer frames than ACK_INTERVAL, then no traffic. Its
+  // acknowledgement is lost, the timeout sends every frame again, and each
+  // one is answered with the same ACK, of which the first releases them all.
   task dup_tail_test();
     longint frames;
     wait_up();
-    write(LINK_ADDR_FRAME_MAX, 4);
     link.channel.return_cut = 1'b1;
     traffic(1);
     wait_events();
@@ -442,7 +441,8 @@ class dmp_mc_link_tests;
     link.channel.return_cut = 1'b0;
     env.drain();
     frames = link.sink.new_frames;
-    if (frames < 2 || frames > 16) fail($sformatf("the event took %0d frames, 2 to 16 wanted", frames));
+    if (frames < 2 || frames >= link.receiver.ack_interval)
+      fail($sformatf("the event took %0d frames, 2 to %0d wanted", frames, link.receiver.ack_interval - 1));
     expect_count(LCNT_FRAMES, frames);
     expect_count(LCNT_TIMEOUTS, 1);
     expect_count(LCNT_REPLAYS, frames);
@@ -510,15 +510,16 @@ class dmp_mc_link_tests;
   endtask
 
   // At LINK_WINDOW 63 the DAQ end sees frames up to 62 ahead after a loss,
-  // and frames up to 63 behind when a full window is sent again.
+  // and frames up to 63 behind when a full window is sent again. Each phase
+  // starts from a quiet link, so the window holds only the frames it sends.
   task window_wide_test();
     wait_up();
     write(LINK_ADDR_WINDOW, 63);
     for (int phase = 0; phase < 2; phase++) begin
-      start_traffic(FAST_GAP);
-      wait_frames(link.sink.new_frames + 4);
+      wait_quiet();
       link.channel.return_cut = 1'b1;
-      if (phase == 0) link.channel.drop_seqs.push_back(seq_add(link.model.next_new, 1));
+      if (phase == 0) link.channel.drop_seqs.push_back(link.model.next_new);
+      start_traffic(FAST_GAP);
       wait_window_full();
       stop_traffic();
       wait_replay();
@@ -528,10 +529,10 @@ class dmp_mc_link_tests;
       link.sink.ready_pm      = 667;
       env.drain();
     end
-    if (link.receiver.farthest_ahead < 60)
-      fail($sformatf("farthest frame ahead %0d, 60 or more wanted", link.receiver.farthest_ahead));
-    if (link.receiver.farthest_behind < 62)
-      fail($sformatf("farthest frame behind %0d, 62 or more wanted", link.receiver.farthest_behind));
+    if (link.receiver.farthest_ahead < 62)
+      fail($sformatf("farthest frame ahead %0d, 62 wanted", link.receiver.farthest_ahead));
+    if (link.receiver.farthest_behind < 63)
+      fail($sformatf("farthest frame behind %0d, 63 wanted", link.receiver.farthest_behind));
     check_registers();
   endtask
 
@@ -694,7 +695,8 @@ class dmp_mc_link_tests;
     end
     link.channel.frame_corrupt_ppm = 0;
     link.channel.return_drop_ppm   = 0;
-    expect_cover("mc_link_nak_in_replay", link.model.cover_nak_in_replay);
+    expect_cover("NAK accepted", link.model.count_lo[LCNT_NAKS]);
+    expect_cover("mc_link_timeout_rewind", link.model.cover_timeout_rewind);
     check_registers();
   endtask
 
