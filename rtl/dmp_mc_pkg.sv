@@ -95,8 +95,6 @@ package dmp_mc_pkg;
   // ---------------------------------------------------------------------------
   // Chip block flags
   // ---------------------------------------------------------------------------
-  localparam int FLAG_W = 9;
-
   typedef struct packed {
     logic chip_timeout;
     logic corrupt;
