@@ -556,7 +556,8 @@ gl_random_s1 in the scoreboard, and ``o_pslverr`` driven from a register
 without reset failed the unknown-value checks in every cycle in and after
 reset.
 
-The small build and timed (SDF) simulation are not run at gate level.
+The small build and timed (SDF) simulation are not run at gate level. The
+cluster finder's gate-level run is described in section 7.6.
 
 7. Cluster Finder
 =================
@@ -642,6 +643,10 @@ only.
    cf_reset              resets in mid-traffic and with a full header queue, then
                          an APB access and an input word in the first cycle after
    cf_counter_reads      counter reads under traffic against their sample cycle
+   cf_rated_ctrl         the rated stream, 10^5 records, output ready low on 10%
+                         of cycles and stalls of 20 to 300 cycles, with CTRL
+                         written after each quarter (TIME_WIN 64, ENABLE 0, reset
+                         value), also run at gate level (section 7.6)
    cf_target_rated       10^6 records of the traffic model at TIME_WIN 191
    cf_target_drain       back-to-back crossings of Poisson size (mean 8), one
                          header each, no idles, output ready low on 10% of cycles
@@ -710,3 +715,64 @@ header queue points are counted by a checker bound into the RTL top level
                           which a CTRL write is answered
    cf_reset_in_load       a reset starts while a load is open at the input      cf_reset
    ====================== ===================================================== ==========
+
+7.6 Gate-level Run
+------------------
+
+``make gatelevel`` also runs the cluster finder's testbench on the netlist
+of the ``cf`` run of ``make synth``, and ``SIGNOFF_BLOCKS=cf`` runs it
+alone. A shell in ``dv/gl`` takes the place of ``dmp_cluster_finder`` and
+holds the netlist, whose top is renamed ``dmp_cluster_finder_netlist``,
+with a monitor of its own. The cells run as in section 6, without delays,
+and every register starts unknown. The testbench keeps all of its own
+checks, among them ``o_valid`` low in the first cycle after reset.
+
+The monitor applies the checks of section 6.1 to the cluster finder's ports,
+as listed below.
+
+.. table:: Cluster finder gate-level checks
+
+   ============================== ================================================
+   Cycles                         Check
+   ============================== ================================================
+   the first cycle of the run     at least one output bit unknown
+   in reset, from the first       ``o_valid``, ``o_ready``, ``o_pready`` and
+                                  ``o_pslverr`` are 0 (cluster finder datasheet,
+                                  sections 2 and 9)
+   from the first after reset     ``o_valid``, ``o_kind``, ``o_ready``,
+                                  ``o_pready`` and ``o_pslverr`` are 0 or 1
+   after reset, ``o_valid`` high  ``o_data`` has no X or Z bit
+   after reset, APB read answered ``o_prdata`` has no X or Z bit
+   ============================== ================================================
+
+The datasheet states no reset value for ``o_kind``, so unknown values of it
+in reset are counted but not failed. The test is listed below. A run passes
+only with the conditions of section 6.2, the listed number of records
+checked by the scoreboard, and both control and cluster words sent.
+
+.. table:: Cluster finder gate-level test
+
+   ================ ===================================== ============
+   Test             Stimulus and length                   Records, min
+   ================ ===================================== ============
+   gl_cf_rated_ctrl the rated stream with CTRL changes,   100,000
+                    as cf_rated_ctrl in section 7.2,
+                    10^5 records
+   ================ ===================================== ============
+
+One run of ``make gatelevel SIGNOFF_BLOCKS=cf`` on a netlist of 41,580
+cells and 9,508 registers passed in 30 s. The scoreboard checked 100,000
+records with no error, and the output carried 24,993 records, 12,417
+headers and 58,444 cluster words in 149,439 cycles after reset. No control
+output was unknown after reset, ``o_valid``, ``o_ready``, ``o_pready`` and
+``o_pslverr`` were 0 in all nine reset cycles, and ``o_kind`` was unknown in
+the first reset cycle only.
+
+Three faults planted in copies of that netlist were run once each.
+``o_ready`` without its reset gate failed the reset-value check in every
+reset cycle. An output inverter of ``o_data[5]`` replaced by a buffer failed
+in the scoreboard. The register of ``o_kind[0]`` fed from its own output
+failed the unknown-value check on every edge after reset.
+
+The run covers one seed and the reset at the start of the test. A reset
+under traffic (cf_reset) is not run at gate level.
