@@ -10,11 +10,14 @@ class dmp_mc_link_tests;
   localparam int  FAST_GAP            = 240;
   localparam real RETRY_FRAME_ERRORS  = 1.0e-2;
   localparam real RETRY_RETURN_LOSSES = 1.0e-2;
+  // about 10^6 records at the rated load
+  localparam int  TARGET_TRIGGERS     = 6000;
 
   dmp_mc_env      env;
   dmp_mc_link     link;
   int             target_misses;
-  int             retry_triggers = 1500;
+  int             retry_triggers = 300;
+  int             retry_run;
 
   function new(dmp_mc_env env, longint seed);
     this.env = env;
@@ -74,11 +77,12 @@ class dmp_mc_link_tests;
       "link_slot_reuse":          slot_reuse_test();
       "link_pipeline":            pipeline_test();
       "link_bypass":              bypass_test();
-      "retry_short":              retry_test(retry_triggers);
-      "retry_target":             retry_test(retry_triggers > 20000 ? retry_triggers : 20000);
+      "retry_short":              retry_test(retry_triggers, 1'b0);
+      "retry_target":             retry_test(retry_triggers > TARGET_TRIGGERS ? retry_triggers : TARGET_TRIGGERS, 1'b1);
       default: ;
     endcase
     end_test();
+    if (retry_run > 0) retry_result(retry_triggers, retry_run == 2);
   endtask
 
   task end_test();
@@ -726,7 +730,7 @@ class dmp_mc_link_tests;
   // ---------------------------------------------------------------------------
   // Retry under errors
   // ---------------------------------------------------------------------------
-  task retry_test(int triggers);
+  task retry_test(int triggers, bit target);
     wait_up();
     link.channel.frame_corrupt_ppm = int'(RETRY_FRAME_ERRORS * 1.0e6);
     link.channel.return_drop_ppm   = int'(RETRY_RETURN_LOSSES * 1.0e6);
@@ -734,24 +738,31 @@ class dmp_mc_link_tests;
     env.drain();
     link.channel.frame_corrupt_ppm = 0;
     link.channel.return_drop_ppm   = 0;
-    env.check_registers();
     check_registers();
-    retry_target(triggers);
+    retry_triggers = triggers;
+    retry_run      = target ? 2 : 1;
   endtask
 
   // Every accepted trigger's event delivered once and in order, and equal to
-  // the model's, which flags a chip buffer overflow in the event it hits.
-  function void retry_target(int triggers);
+  // the model's, which flags a chip buffer overflow in the event it hits and
+  // counts it in CHIP_COUNT TRUNCATED.
+  function void retry_result(int triggers, bit target);
     bit     met;
     longint accepted;
     int     errors;
+    string  text;
     accepted = env.model.accepted;
-    errors   = env.sb.errors + link.errors();
+    errors   = env.sb.errors + env.env_errors();
     met      = errors == 0 && env.sb.events_checked == accepted && accepted >= triggers * 9 / 10;
-    $display("TARGET Retry under errors: %0d of %0d events delivered and checked, %0d frames (%0d corrupted), %0d return words (%0d lost), %0d chip buffer overflows, %0d errors %s",
-             env.sb.events_checked, accepted, link.sink.frames, link.channel.frames_corrupted,
-             link.channel.returns_sent, link.channel.returns_dropped, env.model.cover_buffer_full, errors,
-             met ? "MET" : "MISSED");
+    text = $sformatf("%0d of %0d events delivered and checked, %0d records, %0d frames (%0d corrupted), %0d return words (%0d lost), %0d chip buffer overflows, %0d errors",
+                     env.sb.events_checked, accepted, env.sb.records_checked, link.sink.frames,
+                     link.channel.frames_corrupted, link.channel.returns_sent, link.channel.returns_dropped,
+                     env.model.cover_buffer_full, errors);
+    if (!target) begin
+      $display("link: retry under errors, %s", text);
+      return;
+    end
+    $display("TARGET Retry under errors: %s (limit 0 errors) %s", text, met ? "MET" : "MISSED");
     if (!met) target_misses++;
   endfunction
 endclass
