@@ -40,7 +40,8 @@ class dmp_mc_link_tests;
       "link_returns", "link_lost_acks", "link_dup_tail", "link_replay_limit", "link_window",
       "link_window_wide", "link_reset_inflight", "link_lost_restart", "link_bad_restart",
       "link_lost_restart_ack", "link_stale_restart_ack", "link_restart_pending_ack",
-      "link_reset_midframe", "link_slot_reuse", "link_pipeline", "link_bypass", "retry_short",
+      "link_reset_midframe", "link_slot_reuse", "link_pipeline", "link_bypass", "link_no_ack_delay",
+      "retry_short",
       "retry_target":
         return 1'b1;
       default: return 1'b0;
@@ -77,6 +78,7 @@ class dmp_mc_link_tests;
       "link_slot_reuse":          slot_reuse_test();
       "link_pipeline":            pipeline_test();
       "link_bypass":              bypass_test();
+      "link_no_ack_delay":        no_ack_delay_test();
       "retry_short":              retry_test(retry_triggers, 1'b0);
       "retry_target":             retry_test(retry_triggers > TARGET_TRIGGERS ? retry_triggers : TARGET_TRIGGERS, 1'b1);
       default: ;
@@ -724,6 +726,24 @@ class dmp_mc_link_tests;
       fail($sformatf("%0d cycles between frames of a replay with ready high", link.sink.longest_replay_gap));
     $display("link: longest gap inside a frame %0d, between frames of a replay %0d", link.sink.longest_inside_gap,
              link.sink.longest_replay_gap);
+    check_registers();
+  endtask
+
+  // A DAQ end without ACK_DELAY leaves the last frames of a burst
+  // unacknowledged. The timeout sends them again, and the ACK for a frame
+  // behind the expected SEQ releases them.
+  task no_ack_delay_test();
+    wait_up();
+    link.receiver.ack_delay = 1_000_000_000;
+    for (int burst = 0; burst < 3; burst++) begin
+      traffic(3);
+      wait_events();
+      env.wait_cycles(link.settings.replay_timeout + 3000);
+    end
+    env.drain();
+    link.receiver.ack_delay = 64;
+    expect_cover("mc_link_timeout_rewind", link.model.cover_timeout_rewind);
+    if (link.receiver.delay_acks != 0) fail("an ACK sent after ACK_DELAY");
     check_registers();
   endtask
 
