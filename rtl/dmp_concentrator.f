@@ -8,5 +8,7 @@ rtl/dmp_mc_rx.sv
 rtl/dmp_mc_chip_buffer.sv
 rtl/dmp_mc_trigger.sv
 rtl/dmp_mc_merge.sv
+rtl/dmp_mc_framer.sv
+rtl/dmp_mc_link.sv
 rtl/dmp_concentrator.sv
 rtl/dmp_mc_regfile.sv

@@ -203,29 +203,54 @@ module dmp_concentrator
   // ---------------------------------------------------------------------------
   // Framer and link
   // ---------------------------------------------------------------------------
+  logic                     row_write;
+  logic [REPLAY_ADDR_W-1:0] row_addr;
+  row_t                     row_data;
+  logic                     frame_commit;
+  logic [  FRAME_LEN_W-1:0] frame_length;
+  seq_t                     frame_seq;
+  logic                     slot_free;
+  logic                     slot_free_next;
+
   dmp_mc_framer u_framer (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_cfg      (link_cfg),
-      .i_valid    (payload_valid),
-      .o_ready    (payload_ready),
-      .i_data     (payload_data)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_cfg          (link_cfg),
+      .i_valid        (payload_valid),
+      .o_ready        (payload_ready),
+      .i_data         (payload_data),
+      .i_seq          (frame_seq),
+      .i_free         (slot_free),
+      .i_free_next    (slot_free_next),
+      .o_row_write    (row_write),
+      .o_row_addr     (row_addr),
+      .o_row_data     (row_data),
+      .o_commit       (frame_commit),
+      .o_commit_length(frame_length)
   );
 
   dmp_mc_link u_link (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_cfg      (link_cfg),
-      .o_valid    (o_valid),
-      .i_ready    (i_ready),
-      .o_data     (o_data),
-      .o_first    (o_first),
-      .o_last     (o_last),
-      .i_ret_valid(i_ret_valid),
-      .i_ret_data (i_ret_data),
-      .i_ret_error(i_ret_error),
-      .o_events   (link_events),
-      .o_status   (link_status)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_cfg          (link_cfg),
+      .i_row_write    (row_write),
+      .i_row_addr     (row_addr),
+      .i_row_data     (row_data),
+      .i_commit       (frame_commit),
+      .i_commit_length(frame_length),
+      .o_seq          (frame_seq),
+      .o_free         (slot_free),
+      .o_free_next    (slot_free_next),
+      .o_valid        (o_valid),
+      .i_ready        (i_ready),
+      .o_data         (o_data),
+      .o_first        (o_first),
+      .o_last         (o_last),
+      .i_ret_valid    (i_ret_valid),
+      .i_ret_data     (i_ret_data),
+      .i_ret_error    (i_ret_error),
+      .o_events       (link_events),
+      .o_status       (link_status)
   );
 
   // ---------------------------------------------------------------------------
