@@ -519,6 +519,15 @@ before its header is written. Stale acknowledgements cannot be mistaken for
 new ones in steady state, because the return link keeps order, SEQ has 256
 values and at most 63 frames are outstanding.
 
+The framer takes one payload word a cycle inside a frame, and none in the
+cycle after a frame closes, in which it places the CRC word. The sender sends
+one word a cycle. A framer write to the replay buffer delays a read of the
+sender by one cycle, and only then can a frame miss a cycle on the uplink.
+While the sender has nothing else to send and the window is open, the header
+of a frame is offered on the uplink 5 cycles after the cycle in which its
+last payload word is taken when the frame closes at FRAME_MAX, and FLUSH + 5
+cycles after it when the frame closes by FLUSH (make test, mc_link_latency).
+
 6.4 Receiver at the DAQ
 -----------------------
 
@@ -569,7 +578,8 @@ results are given below.
    ================ ================================================ ========== ======
 
 The models found the cases below, and each rule above that they concern was
-set to match. Each case is also a directed test of the link.
+set to match. Each case is also a directed test of the framer and link
+testbench, as listed after the cases.
 
 * Duplicate tail. With the last ACKs lost and no further traffic, the sender
   replays frames that were already delivered. Only the ACK(expected - 1) for
@@ -605,6 +615,26 @@ set to match. Each case is also a directed test of the link.
 * ACK during a replay. When an ACK releases frames behind the send pointer,
   the pointer moves up to the oldest unacknowledged frame. Left behind, it
   sent released frames again.
+
+The directed tests of these cases are listed below.
+
+.. table:: Tests of the model cases, in make test
+
+   ================================= ==========================================
+   Case                              Tests
+   ================================= ==========================================
+   Duplicate tail                    mc_link_duplicate_tail
+   Stale RESTART acknowledgement     mc_link_stale_restart,
+                                     mc_link_reset_in_flight
+   Behind and ahead                  mc_link_seq_wrap
+   RESTART acknowledgement once up   mc_link_restart_ack_up
+   Pending ACK at a RESTART          mc_link_pending_ack
+   Slot of a frame sent again        mc_link_slot_reread
+   Next frame in the commit cycle    mc_link_buffer_full
+   Output bypass                     mc_link_rate, and the gap check of every
+                                     mc_link test
+   ACK during a replay               mc_link_ack_in_replay
+   ================================= ==========================================
 
 7. Latency
 ==========
