@@ -30,7 +30,8 @@ BUILD_BITS_small := 1'b1
 # Builds of the run tables of synth, pnr and equiv-synth, each with its file
 # list and block. A unit of the EOC without a build parameter runs as build
 # any, and the cluster finder, which has no builds, as build cf. Build
-# cf_layout adds the layout units of the cluster finder in syn/pnr.
+# cf_layout adds the layout units of the cluster finder in syn/pnr. The
+# concentrator has no builds either and runs as build mc.
 RUN_LIST_large     := $(RTL_LIST_large)
 RUN_LIST_small     := $(RTL_LIST_small)
 RUN_LIST_any       := $(RTL_LIST_large)
@@ -41,11 +42,13 @@ RUN_BLOCK_small     := eoc
 RUN_BLOCK_any       := eoc
 RUN_BLOCK_cf        := cf
 RUN_BLOCK_cf_layout := cf
+RUN_LIST_mc        := $(MC_LIST)
+RUN_BLOCK_mc       := mc
 
 # SIGNOFF_BLOCKS picks the blocks of synth, pnr, equiv-synth and gatelevel,
 # for example SIGNOFF_BLOCKS=cf. The layout flow has a variable BLOCKS of its
 # own, which a command line passes on to it, so the name is not shortened.
-SIGNOFF_BLOCKS ?= eoc cf
+SIGNOFF_BLOCKS ?= eoc cf mc
 
 table_field = $(word $(3),$(subst :, ,$(filter $(2):%,$(1))))
 table_runs  = $(foreach entry,$(1),$(if $(filter $(RUN_BLOCK_$(word 3,$(subst :, ,$(entry)))),$(SIGNOFF_BLOCKS)),$(word 1,$(subst :, ,$(entry)))))
@@ -121,6 +124,10 @@ lint: filelists
 	@$(VERILATOR_LINT) -f $(CF_LIST) --top-module $(CF_TOP)
 	@echo "lint cluster finder: slang"
 	@$(SLANG_LINT) -f $(CF_LIST) --top $(CF_TOP)
+	@echo "lint concentrator: Verilator"
+	@$(VERILATOR_LINT) -f $(MC_LIST) -f $(MODEL_LIST) --top-module $(MC_TOP)
+	@echo "lint concentrator: slang"
+	@$(SLANG_LINT) -f $(MC_LIST) -f $(MODEL_LIST) --top $(MC_TOP)
 	@echo "lint: register header"
 	@cc -std=c11 -Wall -Werror -fsyntax-only -Isw sw/regs_check.c
 
@@ -206,6 +213,11 @@ elab: filelists
 	  cat $(BUILD_DIR)/elab/cluster_finder.log; exit 1; \
 	fi
 	@grep -i "warning" $(BUILD_DIR)/elab/cluster_finder.log || true
+	@echo "elab concentrator"
+	@if ! $(call elab_check_macros,$(MC_TOP),$(MC_LIST),$(BUILD_DIR)/elab/concentrator.log); then \
+	  cat $(BUILD_DIR)/elab/concentrator.log; exit 1; \
+	fi
+	@grep -i "warning" $(BUILD_DIR)/elab/concentrator.log || true
 
 # -----------------------------------------------------------------------------
 # Layout
@@ -312,7 +324,7 @@ gatelevel: filelists $(GL_NETLISTS)
 # -----------------------------------------------------------------------------
 # Each run synthesizes one block at one build, as name:top:build in the
 # builds of the layout table. SYNTH_RUNS picks runs by name.
-SYNTH_TABLE := large:$(TOP):large small:$(TOP):small cf:$(CF_TOP):cf
+SYNTH_TABLE := large:$(TOP):large small:$(TOP):small cf:$(CF_TOP):cf mc:$(MC_TOP):mc
 SYNTH_RUNS  ?= $(call table_runs,$(SYNTH_TABLE))
 
 synth_top   = $(call table_field,$(SYNTH_TABLE),$(1),2)
