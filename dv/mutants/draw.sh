@@ -8,7 +8,7 @@
 #   -s SEED    key of the draw (first draw: dampier-eoc-mutants-1)
 #   -o TABLE   table to write (default: dv/mutants/mutants.tsv)
 #   -a COUNT   add COUNT rows to an existing table, with a seed of its own
-#   -b BLOCK   units to draw from: eoc (default) or cluster_finder
+#   -b BLOCK   units to draw from: eoc (default), cluster_finder or concentrator
 #
 # The draw depends only on the seed and the RTL, so running it again on the
 # same commit gives the same rows. An existing table is never overwritten,
@@ -63,6 +63,12 @@ case $block in
     units=(cf_input cf_table cf_walk cf_encode cf_output cf_regfile)
     if ((append == 0)); then
       echo "error: the cluster finder's rows are added to the table (-a COUNT)" >&2
+      exit 1
+    fi ;;
+  concentrator)
+    units=(mc_rx mc_chip_buffer mc_trigger mc_merge mc_framer mc_link mc_regfile)
+    if ((append == 0)); then
+      echo "error: the concentrator's rows are added to the table (-a COUNT)" >&2
       exit 1
     fi ;;
   *) echo "error: no block $block" >&2; exit 2 ;;
@@ -366,8 +372,23 @@ cf_catching_test() {
   esac
 }
 
+# Concentrator units are caught by the random runs of their unit testbench,
+# and the register file, which has none, by the top-level register test.
+mc_catching_test() {
+  case $1 in
+    mc_rx | mc_chip_buffer) echo test:mc_rx_random_s1 ;;
+    mc_trigger | mc_merge)  echo test:mc_merge_random_s1 ;;
+    mc_framer | mc_link)    echo test:mc_link_random_s1 ;;
+    *)                      echo test:mc_registers ;;
+  esac
+}
+
 catching_test() {
   local unit=$1 text=$2
+
+  case $unit in
+    mc_*) mc_catching_test "$unit"; return ;;
+  esac
 
   # reset values, seen only by the test that resets under traffic
   case $text in
