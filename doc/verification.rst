@@ -724,8 +724,10 @@ of the ``cf`` run of ``make synth``, and ``SIGNOFF_BLOCKS=cf`` runs it
 alone. A shell in ``dv/gl`` takes the place of ``dmp_cluster_finder`` and
 holds the netlist, whose top is renamed ``dmp_cluster_finder_netlist``,
 with a monitor of its own. The cells run as in section 6, without delays,
-and every register starts unknown. The testbench keeps all of its own
-checks, among them ``o_valid`` low in the first cycle after reset.
+and every register starts unknown. The checkers bound into RTL units are
+left out, because those units are absent from the flat netlist. The
+testbench keeps all of its own checks, among them ``o_valid`` low in the
+first cycle after reset.
 
 The monitor applies the checks of section 6.1 to the cluster finder's ports,
 as listed below.
