@@ -291,9 +291,12 @@ class dmp_mc_link_tests;
     check_registers();
   endtask
 
-  // ready patterns, then a stall inside a frame shorter than the replay timeout
+  // Ready patterns, then a stall inside a frame shorter than the replay
+  // timeout. Triggers are spaced to what each pattern carries, so that the
+  // chip buffers keep room.
   task ready_test();
     bit patterns[4][$];
+    int gaps[4] = '{480, 720, 2880, 540};
     patterns[0] = '{1'b1};
     patterns[1] = '{1'b1, 1'b0};
     patterns[2] = '{1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1};
@@ -302,19 +305,20 @@ class dmp_mc_link_tests;
     foreach (patterns[p]) begin
       link.sink.pattern       = patterns[p];
       link.sink.pattern_index = 0;
-      traffic(40);
+      traffic(30, gaps[p]);
       env.drain();
     end
     link.sink.pattern.delete();
     link.sink.ready_pm = 333;
     fork
-      traffic(40);
+      traffic(30, 1080);
       begin
         while (link.sink.current == null || link.sink.current.words.size() < 3) env.wait_cycles(1);
         link.sink.hold_low(env.cycle + 1, 2500);
       end
     join
     env.drain();
+    link.sink.ready_pm = 667;
     expect_count(LCNT_REPLAYS, 0);
     expect_count(LCNT_TIMEOUTS, 0);
     if (link.sink.longest_hold < 2500) fail("the stall inside a frame did not happen");
