@@ -230,7 +230,39 @@ class dmp_mc_chain_env;
     endcase
   endtask
 
+  // The idle-run count against a hand-worked stream: runs of 3 and 2 inside
+  // trigger 5, 20 idle words after it, and a run of 16 inside trigger 6.
+  function void monitor_check();
+    dmp_mc_chain_monitor probe;
+    bit [32:0]           words[$];
+    probe       = new(9, WINDOW, IDLE_CLOSE);
+    probe.quiet = 1'b1;
+    words.push_back({1'b1, chip_header_word(HDR_TRIGGER, 100, 5, 0)});
+    words.push_back({1'b0, 32'h1111_0001});
+    repeat (3) words.push_back({1'b1, 32'h0});
+    words.push_back({1'b0, 32'h1111_0002});
+    words.push_back({1'b1, chip_header_word(HDR_TRIGGER, 101, 5, 1)});
+    repeat (2) words.push_back({1'b1, 32'h0});
+    words.push_back({1'b1, chip_header_word(HDR_TRIGGER, 102, 5, 2)});
+    words.push_back({1'b0, 32'h1111_0003});
+    repeat (20) words.push_back({1'b1, 32'h0});
+    words.push_back({1'b1, chip_header_word(HDR_TRIGGER, 200, 6, 0)});
+    words.push_back({1'b1, chip_header_word(HDR_TRIGGER, 201, 6, 1)});
+    words.push_back({1'b1, chip_header_word(HDR_TRIGGER, 202, 6, 2)});
+    repeat (IDLE_CLOSE) words.push_back({1'b1, 32'h0});
+    words.push_back({1'b0, 32'h2222_0001});
+    foreach (words[i]) begin
+      probe.word_in(words[i][31:0], words[i][32]);
+      probe.word_out(12 * i, 1'b1, words[i][31:0], words[i][32], 1'b0, 1'b1);
+    end
+    if (probe.readouts != 2 || probe.runs_inside != 3 || probe.idles_inside != 5 + IDLE_CLOSE ||
+        probe.longest_run != IDLE_CLOSE || probe.longest_last_crossing != IDLE_CLOSE || probe.errors != 1)
+      fail($sformatf("the idle-run count gives %0d readouts, %0d runs, %0d idle words, longest %0d, %0d errors",
+                     probe.readouts, probe.runs_inside, probe.idles_inside, probe.longest_run, probe.errors));
+  endfunction
+
   task test_chained();
+    monitor_check();
     bring_up();
     schedule_triggers();
     $display("test: %0d triggers from cycle %0d, %s", triggers_wanted, eoc[0].origin_cycle +

@@ -48,6 +48,7 @@ class dmp_mc_chain_monitor;
   longint    stream_headers;
   longint    other_words;
   int        errors;
+  bit        quiet;
 
   function new(int link, int window, int idle_close);
     this.link       = link;
@@ -57,7 +58,7 @@ class dmp_mc_chain_monitor;
 
   function void fail(longint cycle, string msg);
     errors++;
-    if (errors <= 20) $display("ERROR link %0d: cycle %0d: %s", link, cycle, msg);
+    if (!quiet && errors <= 20) $display("ERROR link %0d: cycle %0d: %s", link, cycle, msg);
   endfunction
 
   function void trigger(longint cycle, bit [7:0] id);
