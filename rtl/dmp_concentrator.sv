@@ -5,83 +5,83 @@
 module dmp_concentrator
   import dmp_mc_pkg::*;
 #(
-    parameter int NUM_CHIPS = NUM_CHIPS_MAX
+  parameter int NUM_CHIPS = NUM_CHIPS_MAX
 ) (
-    input logic i_clk,
-    input logic i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-    // chip links
-    input logic  [NUM_CHIPS-1:0] i_chip_valid,
-    input word_t [NUM_CHIPS-1:0] i_chip_data,
-    input logic  [NUM_CHIPS-1:0] i_chip_ctrl,
-    input logic  [NUM_CHIPS-1:0] i_chip_error,
-    input logic  [NUM_CHIPS-1:0] i_chip_locked,
+  // chip links
+  input logic  [NUM_CHIPS-1:0] i_chip_valid,
+  input word_t [NUM_CHIPS-1:0] i_chip_data,
+  input logic  [NUM_CHIPS-1:0] i_chip_ctrl,
+  input logic  [NUM_CHIPS-1:0] i_chip_error,
+  input logic  [NUM_CHIPS-1:0] i_chip_locked,
 
-    // triggers
-    input logic     i_trig,
-    input trig_id_t i_trig_id,
+  // triggers
+  input logic     i_trig,
+  input trig_id_t i_trig_id,
 
-    // uplink
-    output logic  o_valid,
-    input  logic  i_ready,
-    output word_t o_data,
-    output logic  o_first,
-    output logic  o_last,
+  // uplink
+  output logic  o_valid,
+  input  logic  i_ready,
+  output word_t o_data,
+  output logic  o_first,
+  output logic  o_last,
 
-    // return words
-    input logic  i_ret_valid,
-    input word_t i_ret_data,
-    input logic  i_ret_error,
+  // return words
+  input logic  i_ret_valid,
+  input word_t i_ret_data,
+  input logic  i_ret_error,
 
-    // APB
-    input  logic        i_psel,
-    input  logic        i_penable,
-    input  logic        i_pwrite,
-    input  logic [19:0] i_paddr,
-    input  word_t       i_pwdata,
-    output word_t       o_prdata,
-    output logic        o_pready,
-    output logic        o_pslverr
+  // APB
+  input  logic         i_psel,
+  input  logic         i_penable,
+  input  logic         i_pwrite,
+  input  logic  [19:0] i_paddr,
+  input  word_t        i_pwdata,
+  output word_t        o_prdata,
+  output logic         o_pready,
+  output logic         o_pslverr
 );
 
   // ---------------------------------------------------------------------------
   // Settings and counter events
   // ---------------------------------------------------------------------------
-  intake_cfg_t                  intake_cfg;
-  link_cfg_t                    link_cfg;
-  rx_events_t    [NUM_CHIPS-1:0] rx_events;
-  merge_events_t [NUM_CHIPS-1:0] merge_events;
-  chip_events_t  [NUM_CHIPS-1:0] chip_events;
-  link_events_t                 link_events;
-  link_status_t                 link_status;
-  logic                         trig_lost_event;
+  intake_cfg_t                      intake_cfg;
+  link_cfg_t                        link_cfg;
+  rx_events_t    [   NUM_CHIPS-1:0] rx_events;
+  merge_events_t [   NUM_CHIPS-1:0] merge_events;
+  chip_events_t  [   NUM_CHIPS-1:0] chip_events;
+  link_events_t                     link_events;
+  link_status_t                     link_status;
+  logic                             trig_lost_event;
   logic          [TRIG_LEVEL_W-1:0] trig_level;
 
   // ---------------------------------------------------------------------------
   // Descriptor queues and chip buffer read ports
   // ---------------------------------------------------------------------------
-  logic        [NUM_CHIPS-1:0] desc_valid;
-  descriptor_t [NUM_CHIPS-1:0] desc_head;
-  logic        [NUM_CHIPS-1:0] desc_pop;
-  logic        [NUM_CHIPS-1:0] chip_flush;
-  logic        [  NUM_IDS-1:0] id_map;
+  logic          [   NUM_CHIPS-1:0] desc_valid;
+  descriptor_t   [   NUM_CHIPS-1:0] desc_head;
+  logic          [   NUM_CHIPS-1:0] desc_pop;
+  logic          [   NUM_CHIPS-1:0] chip_flush;
+  logic          [     NUM_IDS-1:0] id_map;
 
-  logic        [NUM_CHIPS-1:0] read_request;
-  logic        [NUM_CHIPS-1:0] read_ready;
-  logic        [NUM_CHIPS-1:0] read_valid;
-  word_t       [NUM_CHIPS-1:0] read_data;
-  logic        [NUM_CHIPS-1:0] skip_request;
-  buf_len_t    [NUM_CHIPS-1:0] skip_length;
+  logic          [   NUM_CHIPS-1:0] read_request;
+  logic          [   NUM_CHIPS-1:0] read_ready;
+  logic          [   NUM_CHIPS-1:0] read_valid;
+  word_t         [   NUM_CHIPS-1:0] read_data;
+  logic          [   NUM_CHIPS-1:0] skip_request;
+  buf_len_t      [   NUM_CHIPS-1:0] skip_length;
 
   // ---------------------------------------------------------------------------
   // Chip receivers and buffers
   // ---------------------------------------------------------------------------
   for (genvar chip = 0; chip < NUM_CHIPS; chip++) begin : g_chip
-    logic                buf_write;
-    buf_addr_t           buf_write_addr;
-    word_t               buf_write_data;
-    logic [BUF_ADDR_W:0] buf_limit;
-    logic [BUF_ADDR_W:0] buf_read_ptr;
+    logic                     buf_write;
+    buf_addr_t                buf_write_addr;
+    word_t                    buf_write_data;
+    logic      [BUF_ADDR_W:0] buf_limit;
+    logic      [BUF_ADDR_W:0] buf_read_ptr;
 
     dmp_mc_rx u_rx (
         .i_clk           (i_clk),
@@ -108,20 +108,20 @@ module dmp_concentrator
     );
 
     dmp_mc_chip_buffer u_buffer (
-        .i_clk           (i_clk),
-        .i_rst_n         (i_rst_n),
-        .i_flush         (chip_flush[chip]),
-        .i_write         (buf_write),
-        .i_write_addr    (buf_write_addr),
-        .i_write_data    (buf_write_data),
-        .i_limit         (buf_limit),
-        .o_read_ptr      (buf_read_ptr),
-        .i_read          (read_request[chip]),
-        .o_read_ready    (read_ready[chip]),
-        .o_read_valid    (read_valid[chip]),
-        .o_read_data     (read_data[chip]),
-        .i_skip          (skip_request[chip]),
-        .i_skip_length   (skip_length[chip])
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_flush      (chip_flush[chip]),
+        .i_write      (buf_write),
+        .i_write_addr (buf_write_addr),
+        .i_write_data (buf_write_data),
+        .i_limit      (buf_limit),
+        .o_read_ptr   (buf_read_ptr),
+        .i_read       (read_request[chip]),
+        .o_read_ready (read_ready[chip]),
+        .o_read_valid (read_valid[chip]),
+        .o_read_data  (read_data[chip]),
+        .i_skip       (skip_request[chip]),
+        .i_skip_length(skip_length[chip])
     );
 
     assign chip_events[chip] = '{
@@ -141,11 +141,11 @@ module dmp_concentrator
   // ---------------------------------------------------------------------------
   // Expected triggers
   // ---------------------------------------------------------------------------
-  logic                  head_valid;
-  trig_id_t              head_id;
-  logic                  head_trig_lost;
-  logic                  head_expired;
-  logic                  head_pop;
+  logic     head_valid;
+  trig_id_t head_id;
+  logic     head_trig_lost;
+  logic     head_expired;
+  logic     head_pop;
 
   dmp_mc_trigger u_trigger (
       .i_clk            (i_clk),
@@ -259,24 +259,24 @@ module dmp_concentrator
   dmp_mc_regfile #(
       .NUM_CHIPS(NUM_CHIPS)
   ) u_regfile (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_psel         (i_psel),
-      .i_penable      (i_penable),
-      .i_pwrite       (i_pwrite),
-      .i_paddr        (i_paddr),
-      .i_pwdata       (i_pwdata),
-      .o_prdata       (o_prdata),
-      .o_pready       (o_pready),
-      .o_pslverr      (o_pslverr),
-      .o_intake_cfg   (intake_cfg),
-      .o_link_cfg     (link_cfg),
-      .i_chip_events  (chip_events),
-      .i_link_events  (link_events),
-      .i_trig_lost    (trig_lost_event),
-      .i_link_status  (link_status),
-      .i_trig_level   (trig_level),
-      .i_chip_locked  (i_chip_locked)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_psel       (i_psel),
+      .i_penable    (i_penable),
+      .i_pwrite     (i_pwrite),
+      .i_paddr      (i_paddr),
+      .i_pwdata     (i_pwdata),
+      .o_prdata     (o_prdata),
+      .o_pready     (o_pready),
+      .o_pslverr    (o_pslverr),
+      .o_intake_cfg (intake_cfg),
+      .o_link_cfg   (link_cfg),
+      .i_chip_events(chip_events),
+      .i_link_events(link_events),
+      .i_trig_lost  (trig_lost_event),
+      .i_link_status(link_status),
+      .i_trig_level (trig_level),
+      .i_chip_locked(i_chip_locked)
   );
 
   // ---------------------------------------------------------------------------
@@ -288,7 +288,13 @@ module dmp_concentrator
 
   a_uplink_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_valid && !i_ready |=> o_valid && $stable(o_data) && $stable(o_first) && $stable(o_last));
+      o_valid && !i_ready |=> o_valid && $stable(
+      o_data
+  ) && $stable(
+      o_first
+  ) && $stable(
+      o_last
+  ));
 
   a_controls_known :
   assert property (@(posedge i_clk) i_rst_n |-> !$isunknown({o_valid, o_pready, o_pslverr}));
