@@ -510,8 +510,8 @@ class dmp_mc_link_tests;
       link.channel.return_held = 1'b1;
       start_traffic(FAST_GAP);
       wait_window_full();
+      env.wait_cycles(1500);
       stop_traffic();
-      env.wait_cycles(300);
       link.channel.return_held = 1'b0;
       env.drain();
     end
@@ -778,10 +778,10 @@ class dmp_mc_link_tests;
     accepted = env.model.accepted;
     errors   = env.sb.errors + env.env_errors();
     met      = errors == 0 && env.sb.events_checked == accepted && accepted >= triggers * 9 / 10;
-    text = $sformatf("%0d of %0d events delivered and checked, %0d records, %0d frames (%0d corrupted), %0d return words (%0d lost), %0d chip buffer overflows, %0d errors",
+    text = $sformatf("%0d of %0d events delivered and checked, %0d records, %0d frames (%0d corrupted), %0d return words (%0d lost), %0d blocks flagged TRUNCATED, %0d errors",
                      env.sb.events_checked, accepted, env.sb.records_checked, link.sink.frames,
                      link.channel.frames_corrupted, link.channel.returns_sent, link.channel.returns_dropped,
-                     env.model.cover_buffer_full, errors);
+                     env.sb.flags_seen[FLAG_TRUNCATED], errors);
     if (!target) begin
       $display("link: retry under errors, %s", text);
       return;
