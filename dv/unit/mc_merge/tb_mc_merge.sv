@@ -37,6 +37,7 @@ module tb_mc_merge;
     C_FLUSH,
     C_TRIG_LOST_FLAG,
     C_STALL,
+    C_LATE_AFTER_WRAP,
     NUM_COVER
   } cover_e;
 
@@ -215,6 +216,7 @@ module tb_mc_merge;
   bit                        en_at_starts = 1'b0;
   bit                        triggers_on = 1'b0;
   bit                        bcid_request = 1'b0;
+  int                        trigger_requests = 0;
   int                        outage_until = -1;
 
   // model of the trigger queue
@@ -513,6 +515,7 @@ module tb_mc_merge;
           flags[c].late = 1'b1;
           expected_late[c]++;
           reached[C_LATE]++;
+          if (e - t.deadline >= 32_768) reached[C_LATE_AFTER_WRAP]++;
           break;
         end
         begin
@@ -757,6 +760,13 @@ module tb_mc_merge;
         trig_id_next = trig_id_t'(next_id);
         next_id      = (next_id + 1) % NUM_IDS;
       end
+    end
+    // triggers of a directed test, one a cycle
+    if (trigger_requests > 0) begin
+      trigger_requests--;
+      trig_next    = 1'b1;
+      trig_id_next = trig_id_t'(next_id);
+      next_id      = (next_id + 1) % NUM_IDS;
     end
     // a trigger in the cycle the head event leaves, or in the cycle after
     if (leave_triggers) begin
@@ -1048,6 +1058,16 @@ module tb_mc_merge;
       "bcid": begin
         trig_rate = 2;
       end
+      "long_wait": begin
+        trig_rate     = 0;
+        skip_percent  = 0;
+        late_percent  = 0;
+        drop_percent  = 0;
+        type3_percent = 0;
+        bcid_percent  = 0;
+        max_records   = 4;
+        timeout       = 400;
+      end
       default: begin
         lock_drop_rate = 1;
         duplicate_rate = 1;
@@ -1099,6 +1119,18 @@ module tb_mc_merge;
         run_triggers(1600);
         run_triggers(4000);
         if (lost_total <= 128) fail($sformatf("only %0d triggers lost here", lost_total));
+      end
+      // Events wait behind a stalled uplink for longer than the 16-bit
+      // deadline's range, away from queue entry 0, and have no fragments.
+      "long_wait": begin
+        trigger_requests = 5;
+        wait_cycles(2000);
+        outage_until     = now + 40_000;
+        trigger_requests = 1;
+        wait_cycles(300);
+        skip_percent     = 100;
+        trigger_requests = 3;
+        wait_cycles(40_000);
       end
       "queue_full": begin
         for (int k = 0; k < 6; k++) begin
@@ -1172,6 +1204,7 @@ module tb_mc_merge;
         require(C_FLUSH, "flush of a disabled chip");
       end
       "stall": require(C_STALL, "payload stall");
+      "long_wait": require(C_LATE_AFTER_WRAP, "deadline 32,768 cycles before the start");
       default: ;
     endcase
 
