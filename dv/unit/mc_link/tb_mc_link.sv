@@ -1167,6 +1167,67 @@ module tb_mc_link;
     drain();
   endtask
 
+  // A NAK that releases no frame counts as a rewind toward REPLAY_LIMIT, and
+  // one that releases frames clears the count.
+  task automatic test_nak_limit();
+    int base;
+    cfg.replay_timeout = 16'd8000;
+    cfg.replay_limit   = 8'd2;
+    wait_up();
+    ret_drop_all = 1'b1;
+    src_limit    = 600;
+    src_on       = 1'b1;
+    while (status.unacked < 6'd8) step();
+    src_on = 1'b0;
+    run(200);
+    base = base_seq();
+
+    // two NAKs of the oldest frame in a row
+    inject(TYPE_NAK, base);
+    run(4);
+    expect_count("LINK_FAIL after one NAK that releases nothing", ev_fail, 0, 0);
+    inject(TYPE_NAK, base);
+    run(4);
+    expect_count("LINK_FAIL after two NAKs that release nothing", ev_fail, 1, 1);
+
+    // a release in between
+    inject(TYPE_NAK, seq_add(base, 2));
+    run(4);
+    if (base_seq() != seq_add(base, 2)) fail("NAK in range not taken");
+    inject(TYPE_NAK, seq_add(base, 2));
+    run(4);
+    expect_count("LINK_FAIL after a release and a NAK", ev_fail, 1, 1);
+    expect_count("NAKs", ev_nak, 4, 4);
+    expect_count("timeouts", ev_timeout, 0, 0);
+    ret_drop_all = 1'b0;
+    drain();
+  endtask
+
+  // A word offered in the first cycle after reset opens frame SEQ 1, whose
+  // CRC is checked at the DAQ, at power-up and after a reset with traffic.
+  task automatic offer_at_release();
+    if (!in_ready) fail("framer not ready in the first cycle after reset");
+    in_valid = 1'b1;
+    in_data  = source_word(src_next);
+    src_next++;
+    src_accepted++;
+    pending_take = 1'b1;
+  endtask
+
+  task automatic test_first_word();
+    offer_at_release();
+    src_on = 1'b1;
+    wait_up();
+    run(5000);
+    dut_reset();
+    offer_at_release();
+    src_on = 1'b1;
+    wait_up();
+    run(5000);
+    drain();
+    expect_count("RESTART frames answered", rx_restarts, 2, 2);
+  endtask
+
   // Windows of 1, 2 and 63 with slow acknowledgements.
   task automatic test_window();
     int windows[3] = '{1, 2, 63};
@@ -1281,6 +1342,8 @@ module tb_mc_link;
       "ack_cases":       test_ack_cases();
       "replay_limit":    test_replay_limit();
       "window":          test_window();
+      "nak_limit":       test_nak_limit();
+      "first_word":      test_first_word();
       default:           fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
