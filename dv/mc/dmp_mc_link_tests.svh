@@ -6,8 +6,9 @@ class dmp_mc_link_tests;
   localparam int  UP_LIMIT            = 40000;
   localparam int  WAIT_LIMIT          = 200000;
   localparam int  RATED_GAP           = 480;
-  // triggers at twice the rated rate, to fill the window quickly
-  localparam int  FAST_GAP            = 240;
+  // Short frames fill the window from a few events, so that the chip
+  // buffers keep room while the window is held.
+  localparam int  SHORT_FRAME         = 8;
   localparam real RETRY_FRAME_ERRORS  = 1.0e-2;
   localparam real RETRY_RETURN_LOSSES = 1.0e-2;
   // about 10^6 records at the rated load
@@ -350,13 +351,14 @@ class dmp_mc_link_tests;
   // to the oldest frame. The serializer is slowed so that the frames sent
   // again take longer than the round trip, and the ACKs for them arrive
   // during the replay. With a NAK, a frame of the window is lost first and a
-  // frame of the replay is corrupted. Triggers stop once the window is full,
-  // so that the chip buffers keep room.
+  // frame of the replay is corrupted. The window fills from a quiet link, and
+  // triggers stop once it is full, so that the chip buffers keep room.
   task in_replay_test(bit with_nak);
     wait_up();
-    start_traffic(FAST_GAP);
-    wait_frames(20);
+    write(LINK_ADDR_FRAME_MAX, SHORT_FRAME);
+    wait_quiet();
     link.channel.return_cut = 1'b1;
+    start_traffic();
     if (with_nak) begin
       link.channel.drop_seqs.push_back(seq_add(link.model.next_new, 4));
       link.channel.corrupt_replayed_seqs.push_back(seq_add(link.model.next_new, 7));
@@ -365,7 +367,7 @@ class dmp_mc_link_tests;
     stop_traffic();
     wait_replay();
     link.channel.return_cut = 1'b0;
-    link.sink.ready_pm      = 250;
+    link.sink.ready_pm      = 150;
     env.wait_cycles(3000);
     link.sink.ready_pm      = 667;
     env.drain();
@@ -505,10 +507,11 @@ class dmp_mc_link_tests;
   task window_test();
     int windows[3] = '{4, 1, 63};
     wait_up();
+    write(LINK_ADDR_FRAME_MAX, SHORT_FRAME);
     foreach (windows[w]) begin
       write(LINK_ADDR_WINDOW, windows[w]);
       link.channel.return_held = 1'b1;
-      start_traffic(FAST_GAP);
+      start_traffic();
       wait_window_full();
       env.wait_cycles(1500);
       stop_traffic();
@@ -524,12 +527,13 @@ class dmp_mc_link_tests;
   // starts from a quiet link, so the window holds only the frames it sends.
   task window_wide_test();
     wait_up();
+    write(LINK_ADDR_FRAME_MAX, SHORT_FRAME);
     write(LINK_ADDR_WINDOW, 63);
     for (int phase = 0; phase < 2; phase++) begin
       wait_quiet();
       link.channel.return_cut = 1'b1;
       if (phase == 0) link.channel.drop_seqs.push_back(link.model.next_new);
-      start_traffic(FAST_GAP);
+      start_traffic();
       wait_window_full();
       stop_traffic();
       wait_replay();
@@ -668,8 +672,9 @@ class dmp_mc_link_tests;
   // and the framer writes the slot of that frame for the frame 64 later.
   task slot_reuse_test();
     wait_up();
+    write(LINK_ADDR_FRAME_MAX, SHORT_FRAME);
     write(LINK_ADDR_WINDOW, 63);
-    start_traffic(FAST_GAP);
+    start_traffic();
     wait_frames(4);
     link.channel.return_cut = 1'b1;
     wait_window_full();
@@ -710,12 +715,14 @@ class dmp_mc_link_tests;
     check_registers();
   endtask
 
-  // Serializer always ready: a frame misses at most one cycle in a row, and
-  // frames of a replay follow each other within 3 cycles.
+  // Serializer always ready: a frame misses a cycle only after a framer
+  // write, which comes at most twice in a row (a full row and the CRC word's
+  // row), and frames of a replay follow each other within 3 cycles.
   task bypass_test();
     link.sink.pattern = '{1'b1};
     wait_up();
-    start_traffic(FAST_GAP);
+    write(LINK_ADDR_FRAME_MAX, SHORT_FRAME);
+    start_traffic();
     wait_frames(10);
     link.channel.return_cut = 1'b1;
     wait_window_full();
@@ -723,7 +730,7 @@ class dmp_mc_link_tests;
     wait_replay();
     link.channel.return_cut = 1'b0;
     env.drain();
-    if (link.sink.longest_inside_gap > 1)
+    if (link.sink.longest_inside_gap > 2)
       fail($sformatf("a frame missed %0d cycles in a row with ready high", link.sink.longest_inside_gap));
     if (link.sink.longest_replay_gap < 0) fail("no two frames of a replay seen with ready high");
     else if (link.sink.longest_replay_gap > 3)
