@@ -1,0 +1,50 @@
+# =============================================================================
+# cf_table.sby : cluster finder membership, banks and walk on 4-entry loads
+# =============================================================================
+
+[tasks]
+table_checks
+table_state
+walk_checks
+walk_state
+cover
+
+[options]
+~cover: mode prove
+~cover: depth 1
+cover: mode cover
+cover: depth 12
+multiclock off
+timeout 240
+
+[engines]
+smtbmc yices
+
+# Each proof task proves one group of the invariants and assumes the others
+# one cycle late, that is in the state before, so the tasks together close
+# one induction over all of them.
+[script]
+read_slang -D FORMAL --top dmp_fv_cf_table dmp_cf_pkg.sv dmp_cf_table.sv dmp_cf_walk.sv dmp_fv_cf_table_checks.sv dmp_fv_cf_walk_checks.sv dmp_fv_cf_table.sv
+prep -top dmp_fv_cf_table
+flatten
+select -set table_checks dmp_fv_cf_table/u_table.u_fv_checks.*
+select -set walk_checks dmp_fv_cf_table/u_walk.u_fv_checks.*
+select -set table_state dmp_fv_cf_table/*a_formal_*
+select -set walk_state dmp_fv_cf_table/*a_walk_*
+table_checks: select -set others @walk_checks @table_state @walk_state %u %u
+table_state: select -set others @table_checks @walk_checks @walk_state %u %u
+walk_checks: select -set others @table_checks @table_state @walk_state %u %u
+walk_state: select -set others @table_checks @walk_checks @table_state %u %u
+~cover: chformal -assert2assume @others
+~cover: chformal -assume -delay 1 @others
+cover: chformal -assert -remove
+opt_clean
+
+[files]
+rtl/dmp_cf_pkg.sv
+rtl/dmp_cf_table.sv
+rtl/dmp_cf_walk.sv
+dv/formal/dmp_fv_cf_reference.svh
+dv/formal/dmp_fv_cf_table_checks.sv
+dv/formal/dmp_fv_cf_walk_checks.sv
+dv/formal/dmp_fv_cf_table.sv
