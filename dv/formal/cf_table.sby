@@ -3,11 +3,13 @@
 # =============================================================================
 
 [tasks]
-table_checks
-table_state
-walk_checks
-walk_state
-cover
+table_checks: harness
+table_state: harness
+walk_checks: harness
+walk_state: harness
+input: front
+latency: front
+cover: harness
 
 [options]
 ~cover: mode prove
@@ -24,7 +26,9 @@ smtbmc yices
 # one cycle late, that is in the state before, so the tasks together close
 # one induction over all of them.
 [script]
-read_slang -D FORMAL --top dmp_fv_cf_table dmp_cf_pkg.sv dmp_cf_table.sv dmp_cf_walk.sv dmp_fv_cf_table_checks.sv dmp_fv_cf_walk_checks.sv dmp_fv_cf_table.sv
+harness: read_slang -D FORMAL --top dmp_fv_cf_table dmp_cf_pkg.sv dmp_cf_input.sv dmp_cf_table.sv dmp_cf_walk.sv dmp_fv_cf_table_checks.sv dmp_fv_cf_walk_checks.sv dmp_fv_cf_top_checks.sv dmp_fv_cf_table.sv
+input: read_slang -D FORMAL -G WITH_INPUT=1 --top dmp_fv_cf_table dmp_cf_pkg.sv dmp_cf_input.sv dmp_cf_table.sv dmp_cf_walk.sv dmp_fv_cf_table_checks.sv dmp_fv_cf_walk_checks.sv dmp_fv_cf_top_checks.sv dmp_fv_cf_table.sv
+latency: read_slang -D FORMAL -G WITH_INPUT=1 -G WALK_READY=1 --top dmp_fv_cf_table dmp_cf_pkg.sv dmp_cf_input.sv dmp_cf_table.sv dmp_cf_walk.sv dmp_fv_cf_table_checks.sv dmp_fv_cf_walk_checks.sv dmp_fv_cf_top_checks.sv dmp_fv_cf_table.sv
 prep -top dmp_fv_cf_table
 flatten
 select -set table_checks dmp_fv_cf_table/u_table.u_fv_checks.*
@@ -35,6 +39,11 @@ table_checks: select -set others @walk_checks @table_state @walk_state %u %u
 table_state: select -set others @table_checks @walk_checks @walk_state %u %u
 walk_checks: select -set others @table_checks @table_state @walk_state %u %u
 walk_state: select -set others @table_checks @walk_checks @table_state %u %u
+front: chformal -assert -remove dmp_fv_cf_table/g_input.u_latency.* dmp_fv_cf_table/g_input.u_latency.a_handover* %d
+front: select -set input dmp_fv_cf_table/g_input.a_input_*
+front: select -set latency dmp_fv_cf_table/g_input.a_latency_* dmp_fv_cf_table/g_input.u_latency.a_handover* %u
+input: select -set others @table_checks @walk_checks @table_state @walk_state @latency %u %u %u %u
+latency: select -set others @table_checks @walk_checks @table_state @walk_state @input %u %u %u %u
 ~cover: chformal -assert2assume @others
 ~cover: chformal -assume -delay 1 @others
 cover: chformal -assert -remove
@@ -42,9 +51,11 @@ opt_clean
 
 [files]
 rtl/dmp_cf_pkg.sv
+rtl/dmp_cf_input.sv
 rtl/dmp_cf_table.sv
 rtl/dmp_cf_walk.sv
 dv/formal/dmp_fv_cf_reference.svh
 dv/formal/dmp_fv_cf_table_checks.sv
 dv/formal/dmp_fv_cf_walk_checks.sv
+dv/formal/dmp_fv_cf_top_checks.sv
 dv/formal/dmp_fv_cf_table.sv

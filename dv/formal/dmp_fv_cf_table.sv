@@ -5,17 +5,30 @@
 module dmp_fv_cf_table
   import dmp_cf_pkg::*;
 #(
-  localparam int LOAD_ENTRIES = 4
+  localparam int LOAD_ENTRIES = 4,
+
+  // the input unit drives the table, else the harness does
+  parameter bit WITH_INPUT = 0,
+
+  // the encoder takes every entry offered
+  parameter bit WALK_READY = 0
 ) (
   input logic i_clk,
   input logic i_rst_n,
 
-  // records from the input
+  // records from the harness
   input logic    i_rec_valid,
   input record_t i_rec,
   input cf_cfg_t i_rec_cfg,
   input logic    i_rec_last,
   input logic    i_close,
+
+  // input port and header queue room, with the input unit
+  input logic    i_valid,
+  input word_t   i_data,
+  input logic    i_ctrl,
+  input cf_cfg_t i_cfg,
+  input logic    i_hdr_ready,
 
   // encoder side of the walk
   input logic i_walk_ready
@@ -43,25 +56,40 @@ module dmp_fv_cf_table
   // ===========================================================================
   // The input marks the last record of a full load and closes only an open
   // load, never in the cycle of a record.
-  logic   rec_ready;
-  count_t count_r;
+  logic    rec_valid;
+  logic    rec_ready;
+  record_t rec;
+  cf_cfg_t rec_cfg;
+  logic    rec_last;
+  logic    load_close;
+  count_t  count_r;
+  logic    contract_last;
+  logic    contract_close;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_r <= '0;
-    end else if (i_rec_valid && rec_ready) begin
-      count_r <= i_rec_last ? '0 : count_r + count_t'(1);
-    end else if (i_close) begin
+    end else if (rec_valid && rec_ready) begin
+      count_r <= rec_last ? '0 : count_r + count_t'(1);
+    end else if (load_close) begin
       count_r <= '0;
     end
   end
 
-  a_env_last :
-  assume property (@(posedge i_clk) !i_rec_valid ||
-                   (i_rec_last == (count_r == count_t'(LOAD_ENTRIES - 1))));
+  assign contract_last  = !rec_valid || (rec_last == (count_r == count_t'(LOAD_ENTRIES - 1)));
+  assign contract_close = !load_close || ((count_r != '0) && !rec_valid);
 
-  a_env_close :
-  assume property (@(posedge i_clk) !i_close || ((count_r != '0) && !i_rec_valid));
+  if (!WITH_INPUT) begin : g_harness
+    assign rec_valid  = i_rec_valid;
+    assign rec        = i_rec;
+    assign rec_cfg    = i_rec_cfg;
+    assign rec_last   = i_rec_last;
+    assign load_close = i_close;
+
+    a_env_last : assume property (@(posedge i_clk) contract_last);
+
+    a_env_close : assume property (@(posedge i_clk) contract_close);
+  end
 
   // ===========================================================================
   // Design
@@ -93,12 +121,12 @@ module dmp_fv_cf_table
   ) u_table (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_rec_valid  (i_rec_valid),
+      .i_rec_valid  (rec_valid),
       .o_rec_ready  (rec_ready),
-      .i_rec        (i_rec),
-      .i_rec_cfg    (i_rec_cfg),
-      .i_rec_last   (i_rec_last),
-      .i_close      (i_close),
+      .i_rec        (rec),
+      .i_rec_cfg    (rec_cfg),
+      .i_rec_last   (rec_last),
+      .i_close      (load_close),
       .o_drain_valid(drain_valid),
       .o_drain_bank (drain_bank),
       .o_next_valid (next_valid),
@@ -139,6 +167,187 @@ module dmp_fv_cf_table
       .o_end        (walk_end),
       .o_count_piece(count_piece)
   );
+
+  // ===========================================================================
+  // Input unit
+  // ===========================================================================
+  // With the input unit in place the contract above is proved, and the
+  // handover latency is measured from the input port.
+  if (WITH_INPUT) begin : g_input
+    logic      ready;
+    word_t     hdr;
+    load_seq_t hdr_tag;
+    logic      hdr_valid;
+    logic      load_open;
+    logic [3:0] count;
+
+    dmp_cf_input #(
+        .LOAD_ENTRIES(LOAD_ENTRIES)
+    ) u_input (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_valid       (i_valid),
+        .o_ready       (ready),
+        .i_data        (i_data),
+        .i_ctrl        (i_ctrl),
+        .i_cfg         (i_cfg),
+        .o_rec_valid   (rec_valid),
+        .i_rec_ready   (rec_ready),
+        .o_rec         (rec),
+        .o_rec_cfg     (rec_cfg),
+        .o_rec_last    (rec_last),
+        .o_close       (load_close),
+        .o_hdr_valid   (hdr_valid),
+        .i_hdr_ready   (i_hdr_ready),
+        .o_hdr         (hdr),
+        .o_hdr_tag     (hdr_tag),
+        .o_load_open   (load_open),
+        .o_count_record(count[0]),
+        .o_count_header(count[1]),
+        .o_count_cut   (count[2]),
+        .o_count_stall (count[3])
+    );
+
+    dmp_fv_cf_top_checks #(
+        .LOAD_ENTRIES(LOAD_ENTRIES)
+    ) u_latency (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_valid     (i_valid),
+        .o_ready     (ready),
+        .i_data      (i_data),
+        .i_ctrl      (i_ctrl),
+        .o_valid     (1'b0),
+        .i_ready     (1'b0),
+        .o_data      ('0),
+        .o_kind      (KIND_CONTROL),
+        .walk_valid  (walk_valid),
+        .walk_ready  (i_walk_ready),
+        .walk_first  (walk_first),
+        .walk_end    (walk_end),
+        .hdr_queued  (1'b0),
+        .hdr_head_tag('0),
+        .loads_done  ('0)
+    );
+
+    if (WALK_READY) begin : g_walk_ready
+      a_env_walk_ready : assume property (@(posedge i_clk) i_walk_ready);
+    end
+
+    always_comb a_input_last : assert (!i_rst_n || contract_last);
+
+    always_comb a_input_close : assert (!i_rst_n || contract_close);
+
+    // slot fields
+    logic [1:0] held;
+    logic [1:0] record;
+    logic [1:0] last;
+    logic [1:0] closes;
+    logic       closed;
+    logic [1:0] opens_r;
+    logic [1:0] opens_shifted;
+    int         pending_closes;
+    int         port_records;
+
+    always_comb begin
+      held   = u_input.held_r;
+      closed = u_input.closed_r;
+      for (int i = 0; i < 2; i++) begin
+        record[i] = u_input.slot_r[i].record;
+        last[i]   = u_input.slot_r[i].last;
+        closes[i] = u_input.slot_r[i].closes;
+      end
+    end
+
+    // which held records open a load, shifted as the input shifts its slots
+    assign opens_shifted = u_input.pop ? {1'b0, opens_r[1]} : opens_r;
+
+    always_ff @(posedge i_clk) begin
+      opens_r <= opens_shifted;
+      if (u_input.port_take) begin
+        if (!(u_input.pop ? held[1] : held[0])) opens_r[0] <= u_input.port_opens;
+        else opens_r[1] <= u_input.port_opens;
+      end
+    end
+
+    // loads closed at the port and not yet at the table
+    assign pending_closes = int'(held[0] && ((closes[0] && !closed) || (record[0] && last[0]))) +
+        int'(held[1] && (closes[1] || (record[1] && last[1])));
+
+    // records held of the load open at the port
+    assign port_records = held[1] ? (int'(record[1] && !last[1]) +
+        int'(record[1] && !last[1] && record[0] && !last[0])) :
+        int'(held[0] && record[0] && !last[0]);
+
+    function automatic logic slot_ok(int i);
+      return (!u_input.slot_r[i].closes || !u_input.slot_r[i].record) &&
+          (!u_input.slot_r[i].last || u_input.slot_r[i].record) &&
+          (u_input.slot_r[i].header == (!u_input.slot_r[i].record &&
+           (u_input.slot_r[i].data[WORD_W-1-:2] != HDR_IDLE)));
+    endfunction
+
+    always_comb
+      a_input_slots :
+      assert (!i_rst_n || ((!held[1] || held[0]) && (u_input.ready_r == !held[1]) &&
+              (!closed || (held[0] && closes[0])) && (!held[0] || slot_ok(0)) &&
+              (!held[1] || slot_ok(1)) &&
+              (!held[1] || record[1] || (closes[1] == (record[0] && !last[0]))) &&
+              (!held[1] || !(closes[1] || (record[1] && last[1])) || (record[0] && !last[0])) &&
+              (!held[0] || ((held[1] ? (record[1] && !last[1]) : (record[0] && !last[0])) ==
+               (u_input.port_count_r != '0))) &&
+              (u_latency.loads_closed_r == u_input.port_seq_r) &&
+              (u_latency.port_count_r == u_input.port_count_r)));
+
+    // the records of the load filling the table, written and held
+    always_comb
+      a_input_table :
+      assert (!i_rst_n || (
+              (!held[0] || !record[0] || (opens_r[0] == (count_r == '0))) &&
+              (!held[1] || (opens_r[1] == (record[1] && !(record[0] && !last[0])))) &&
+              (!held[0] || !record[0] || !last[0] || (32'(count_r) == LOAD_ENTRIES - 1)) &&
+              (!held[1] || !record[1] || !last[1] || (32'(count_r) == LOAD_ENTRIES - 2)) &&
+              (!held[0] || !closes[0] || closed || (count_r != '0)) &&
+              (!held[0] || record[0] || (closes[0] && !closed) || (count_r == '0)) &&
+              (!held[0] || !closes[0] || !closed || (count_r == '0)) &&
+              ((pending_closes != 0) ? (int'(u_input.port_count_r) == port_records) :
+               (int'(u_input.port_count_r) == int'(count_r) + port_records))));
+
+    // loads closed at the port and not yet handed over, by where they are
+    int unstarted_banks;
+
+    always_comb begin
+      unstarted_banks = 0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (u_table.closed_r[b] && (u_walk.u_fv_checks.sent_r[b] == '0)) begin
+          unstarted_banks = unstarted_banks + 1;
+        end
+      end
+    end
+
+    always_comb
+      a_latency_loads :
+      assert (!i_rst_n || ((!u_latency.stalled_r || !WALK_READY) &&
+              (u_latency.walk_between_r == (u_walk.u_fv_checks.sent_r == '0)) &&
+              (int'(load_seq_t'(u_latency.loads_closed_r - u_latency.loads_started_r)) ==
+               pending_closes + int'(u_table.merge_close_r) + unstarted_banks)));
+
+    // how long the next load can have waited, by where it is
+    logic drain_unstarted;
+    logic slot0_pending;
+    int   wait_limit;
+
+    assign drain_unstarted = (unstarted_banks != 0) &&
+        (u_walk.u_fv_checks.sent_r[u_table.order_r[0]] == '0);
+    assign slot0_pending   = held[0] && ((closes[0] && !closed) || (record[0] && last[0]));
+    assign wait_limit      = (unstarted_banks != 0) ? (u_walk.out_valid_r ? 4 : 3) :
+        u_table.merge_close_r ? 2 : slot0_pending ? 1 : 0;
+
+    always_comb
+      a_latency_wait :
+      assert (!i_rst_n || !WALK_READY || !u_latency.waiting || (drain_unstarted &&
+              (32'(u_latency.wait_r) <= wait_limit)) || ((unstarted_banks == 0) &&
+              (32'(u_latency.wait_r) <= wait_limit)));
+  end
 
   // ===========================================================================
   // Table invariants
@@ -357,7 +566,8 @@ module dmp_fv_cf_table
     a_walk_pick :
     assert (!i_rst_n || !u_walk.pick_active_r || ((u_walk.remaining_r != '0) && ($countones(
         u_walk.pick_bank_r
-    ) == 1) && (u_walk.ahead_r == 2'(u_walk.pick_bank_r != drain_onehot))));
+    ) == 1) && (u_walk.ahead_r == 2'(u_walk.pick_bank_r != drain_onehot)) &&
+        !u_walk.remaining_r[0]));
 
   always_comb
     a_walk_send :
@@ -436,7 +646,10 @@ module dmp_fv_cf_table
           part_pick[b]
       )))));
 
-    always_comb a_walk_unstarted : assert (!i_rst_n || started[b] || (part_sent[b] == '0));
+    always_comb
+      a_walk_unstarted :
+      assert (!i_rst_n || ((started[b] || (part_sent[b] == '0)) &&
+              ((part_sent[b] == '0) || drain_onehot[b])));
   end
 
   // the queued piece and the output register start at the lowest entry left
