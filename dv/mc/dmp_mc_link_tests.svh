@@ -42,6 +42,7 @@ class dmp_mc_link_tests;
       "link_window_wide", "link_reset_inflight", "link_lost_restart", "link_bad_restart",
       "link_lost_restart_ack", "link_stale_restart_ack", "link_restart_pending_ack",
       "link_reset_midframe", "link_slot_reuse", "link_pipeline", "link_bypass", "link_no_ack_delay",
+      "link_random",
       "retry_short",
       "retry_target":
         return 1'b1;
@@ -80,6 +81,7 @@ class dmp_mc_link_tests;
       "link_pipeline":            pipeline_test();
       "link_bypass":              bypass_test();
       "link_no_ack_delay":        no_ack_delay_test();
+      "link_random":              random_test();
       "retry_short":              retry_test(retry_triggers, 1'b0);
       "retry_target":             retry_test(retry_triggers > TARGET_TRIGGERS ? retry_triggers : TARGET_TRIGGERS, 1'b1);
       default: ;
@@ -755,6 +757,32 @@ class dmp_mc_link_tests;
     link.receiver.ack_delay = 64;
     expect_cover("mc_link_timeout_rewind", link.model.cover_timeout_rewind);
     if (link.receiver.delay_acks != 0) fail("an ACK sent after ACK_DELAY");
+    check_registers();
+  endtask
+
+  // Every error of the channel at once, with a random serializer. The rates
+  // and a short REPLAY_TIMEOUT keep the replays and the stalls after lost
+  // NAKs within the chip buffers.
+  task random_test();
+    wait_up();
+    write(LINK_ADDR_TIMEOUT, 1500);
+    link.sink.ready_pm              = int'(link.rng.range(600, 1000));
+    link.channel.frame_corrupt_ppm  = int'(link.rng.range(0, 3_000));
+    link.channel.frame_drop_ppm     = int'(link.rng.range(0, 3_000));
+    link.channel.return_drop_ppm    = int'(link.rng.range(0, 20_000));
+    link.channel.return_corrupt_ppm = int'(link.rng.range(0, 10_000));
+    link.channel.return_error_ppm   = int'(link.rng.range(0, 10_000));
+    $display("link: ready %0d per mille, frames corrupted %0d and lost %0d, return words lost %0d, corrupted %0d and marked %0d, in 10^6",
+             link.sink.ready_pm, link.channel.frame_corrupt_ppm, link.channel.frame_drop_ppm,
+             link.channel.return_drop_ppm, link.channel.return_corrupt_ppm, link.channel.return_error_ppm);
+    traffic(250);
+    env.drain();
+    link.channel.frame_corrupt_ppm  = 0;
+    link.channel.frame_drop_ppm     = 0;
+    link.channel.return_drop_ppm    = 0;
+    link.channel.return_corrupt_ppm = 0;
+    link.channel.return_error_ppm   = 0;
+    link.sink.ready_pm              = 667;
     check_registers();
   endtask
 
