@@ -75,8 +75,10 @@ sampled with each word and ``i_chip_locked`` also on its own (section 3.4).
 A word transfers in a cycle with ``o_valid`` and ``i_ready`` both high. While
 ``o_valid`` is high and ``i_ready`` low, ``o_data``, ``o_first`` and
 ``o_last`` hold. ``o_first`` marks the header word of a frame and ``o_last``
-its CRC word. The uplink sends no idle words, so ``o_valid`` is low when no
-frame is being sent.
+its CRC word. Once ``o_valid`` is high it stays high until its word
+transfers. The uplink sends no idle words, so ``o_valid`` is low when no
+frame is being sent. Inside a frame ``o_valid`` may be low for at most two
+cycles in a row, when framer writes take the replay buffer's port.
 
 2.3 Return port
 ---------------
@@ -452,7 +454,8 @@ payload words, each word taken from bit 31 down to bit 0.
 
 The DAQ end returns ACK(*s*), meaning that every frame up to *s* arrived,
 NAK(*s*), meaning that *s* is the next frame it expects and that it saw a
-frame lost or corrupted, and the RESTART acknowledgement.
+frame lost or corrupted, and the RESTART acknowledgement. The reserved bits
+of a return word, and the SEQ of a RESTART acknowledgement, are ignored.
 
 .. table:: Return word
 
@@ -538,7 +541,9 @@ the testbench).
 * A good frame whose SEQ is the expected one is delivered, and the expected
   SEQ steps. An ACK is returned at least every ACK_INTERVAL delivered frames,
   and once no frame has arrived for ACK_DELAY cycles after a delivery not yet
-  acknowledged.
+  acknowledged. A corrupted or cut frame counts as an arrival. A NAK
+  acknowledges the frames before it, so the ACK_INTERVAL and ACK_DELAY
+  counts start again after it.
 * A good frame behind the expected SEQ (a frame sent again) is answered with
   ACK(expected - 1) and not delivered. A frame is behind when
   (expected - SEQ) mod 256 is 1 to 128, and ahead when it is 129 to 255.
@@ -726,7 +731,7 @@ the access phase, and none of the three cycles after.
    f   Name         Event
    === ============ =========================================================
    0   FRAMES       data frame sent for the first time
-   1   REPLAYS      frame sent again, RESTART frames included
+   1   REPLAYS      frame sent again, RESTART repeats included
    2   NAKS         NAK accepted
    3   TIMEOUTS     rewind or RESTART repeat by REPLAY_TIMEOUT
    4   BAD_RETURNS  return word with a bad CRC or ``i_ret_error``
@@ -792,7 +797,7 @@ refused value answers with ``o_pslverr`` and leaves the register unchanged.
                                         refused
    STATUS         0      LINK_FAIL      set by REPLAY_LIMIT rewinds in a row, cleared
                                         by writing 1
-   STATUS         1      LINK_UP        a RESTART acknowledgement arrived since reset
+   STATUS         1      LINK_UP        a RESTART acknowledgement was taken since reset
    STATUS         14:8   TRIG_LEVEL     triggers in the queue, 0 to 64
    STATUS         21:16  UNACKED        unacknowledged data frames
    STATUS         31:24  LOCKED         ``i_chip_locked``, one bit per chip
@@ -801,8 +806,16 @@ refused value answers with ``o_pslverr`` and leaves the register unchanged.
    ============== ====== ============== ==================================================
 
 *f* of LINK_COUNT runs from 0 to 6 and of CHIP_COUNT from 0 to 9 (section
-8). Higher *f* are unmapped. A write is in force from the cycle after the one
+8). Higher *f* are unmapped. The cycle in which a counter steps is not
+specified beyond section 8, so a read under traffic may or may not hold an
+event of the last few cycles. A write is in force from the cycle after the one
 in which its access is answered with ``o_pready``.
+
+The link settings act on running state. A lower LINK_WINDOW holds new frames
+until fewer than it are unacknowledged. A new REPLAY_TIMEOUT or RESTART_QUIET
+applies to the running timer from the cycle after the write. A frame closes
+at the first payload word that brings it to the FRAME_MAX in force, or past
+it, and FLUSH is compared with the idle cycles counted so far.
 
 10. Reset
 =========
@@ -812,7 +825,9 @@ return words are ignored, and ``o_valid``, ``o_pready`` and ``o_pslverr`` are
 low. Reset empties the receivers, buffers, descriptor queues, the trigger
 queue, the merge, the framer and the replay buffer, returns every register
 to its reset value and clears the counters. Every receiver starts in resync,
-and the sender starts its quiet time (section 6.3). A chip word, trigger,
+and the sender starts its quiet time (section 6.3). A frame cut by a reset
+ends without its CRC word, and the DAQ end treats it as corrupted. A chip
+word, trigger,
 return word or APB access in the first cycle after reset is taken by the
 rules above.
 
