@@ -15,6 +15,7 @@ cover
 cover: mode cover
 cover: depth 14
 multiclock off
+assume_early off
 timeout 240
 
 [engines]

@@ -12,6 +12,7 @@ prove: depth 1
 cover: mode cover
 cover: depth 24
 multiclock off
+assume_early off
 timeout 240
 
 [engines]

@@ -4,7 +4,8 @@
 
 [tasks]
 table_checks: harness
-table_state: harness
+table_control: harness
+table_member: harness
 walk_checks: harness
 walk_state: harness
 input: front
@@ -17,6 +18,7 @@ cover: harness
 cover: mode cover
 cover: depth 12
 multiclock off
+assume_early off
 timeout 240
 
 [engines]
@@ -33,17 +35,19 @@ prep -top dmp_fv_cf_table
 flatten
 select -set table_checks dmp_fv_cf_table/u_table.u_fv_checks.*
 select -set walk_checks dmp_fv_cf_table/u_walk.u_fv_checks.*
-select -set table_state dmp_fv_cf_table/*a_formal_*
+select -set table_member dmp_fv_cf_table/*a_formal_member_* dmp_fv_cf_table/*a_formal_closing_member* dmp_fv_cf_table/*a_formal_flags* dmp_fv_cf_table/*a_formal_frame* dmp_fv_cf_table/*a_formal_merge_links* %u %u %u %u
+select -set table_control dmp_fv_cf_table/*a_formal_* @table_member %d
 select -set walk_state dmp_fv_cf_table/*a_walk_*
-table_checks: select -set others @walk_checks @table_state @walk_state %u %u
-table_state: select -set others @table_checks @walk_checks @walk_state %u %u
-walk_checks: select -set others @table_checks @table_state @walk_state %u %u
-walk_state: select -set others @table_checks @walk_checks @table_state %u %u
+table_checks: select -set others @walk_checks @table_control @table_member @walk_state %u %u %u
+table_control: select -set others @table_checks @walk_checks @table_member @walk_state %u %u %u
+table_member: select -set others @table_checks @walk_checks @table_control @walk_state %u %u %u
+walk_checks: select -set others @table_checks @table_control @table_member @walk_state %u %u %u
+walk_state: select -set others @table_checks @walk_checks @table_control @table_member %u %u %u
 front: chformal -assert -remove dmp_fv_cf_table/g_input.u_latency.* dmp_fv_cf_table/g_input.u_latency.a_handover* %d
 front: select -set input dmp_fv_cf_table/g_input.a_input_*
 front: select -set latency dmp_fv_cf_table/g_input.a_latency_* dmp_fv_cf_table/g_input.u_latency.a_handover* %u
-input: select -set others @table_checks @walk_checks @table_state @walk_state @latency %u %u %u %u
-latency: select -set others @table_checks @walk_checks @table_state @walk_state @input %u %u %u %u
+input: select -set others @table_checks @walk_checks @table_control @table_member @walk_state @latency %u %u %u %u %u
+latency: select -set others @table_checks @walk_checks @table_control @table_member @walk_state @input %u %u %u %u %u
 ~cover: chformal -assert2assume @others
 ~cover: chformal -assume -delay 1 @others
 cover: chformal -assert -remove

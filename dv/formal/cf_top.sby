@@ -12,6 +12,7 @@ latency: depth 20
 cover: mode cover
 cover: depth 12
 multiclock off
+assume_early off
 timeout 240
 
 [engines]

@@ -34,8 +34,7 @@ module dmp_fv_cf_encode
 
   always_ff @(posedge i_clk) started_r <= 1'b1;
 
-  a_env_reset_first :
-  assume property (@(posedge i_clk) started_r || !i_rst_n);
+  always_comb a_env_reset_first : assume (started_r || !i_rst_n);
 
   // ===========================================================================
   // Walk contract
@@ -62,23 +61,17 @@ module dmp_fv_cf_encode
     if (take && i_first) first_r <= i_rec;
   end
 
-  a_env_first :
-  assume property (@(posedge i_clk) !i_valid || (i_first == !open_r));
+  always_comb a_env_first : assume (!i_valid || (i_first == !open_r));
 
-  a_env_raw :
-  assume property (@(posedge i_clk) !i_valid || !i_raw || (i_first && i_last));
+  always_comb a_env_raw : assume (!i_valid || !i_raw || (i_first && i_last));
 
-  a_env_reason :
-  assume property (@(posedge i_clk) !i_valid || (i_raw == (i_reason != RAW_NONE)));
+  always_comb a_env_reason : assume (!i_valid || (i_raw == (i_reason != RAW_NONE)));
 
-  a_env_size :
-  assume property (@(posedge i_clk) !i_valid || i_last || (32'(count_r) < PIECE_MAX - 1));
+  always_comb a_env_size : assume (!i_valid || i_last || (32'(count_r) < PIECE_MAX - 1));
 
-  a_env_end :
-  assume property (@(posedge i_clk) !i_valid || !i_end || i_last);
+  always_comb a_env_end : assume (!i_valid || !i_end || i_last);
 
-  a_env_frame :
-  assume property (@(posedge i_clk) !i_valid || i_first || (
+  always_comb a_env_frame : assume (!i_valid || i_first || (
       (int'(record_dcolumn(i_rec)) - int'(record_dcolumn(first_r)) <= 1) &&
       (int'(record_dcolumn(first_r)) - int'(record_dcolumn(i_rec)) <= 1) &&
       (int'(i_rec.grow) - int'(first_r.grow) <= 1) && (int'(first_r.grow) - int'(i_rec.grow) <= 1)));

@@ -40,8 +40,7 @@ module dmp_fv_cf_output
 
   always_ff @(posedge i_clk) started_r <= 1'b1;
 
-  a_env_reset_first :
-  assume property (@(posedge i_clk) started_r || !i_rst_n);
+  always_comb a_env_reset_first : assume (started_r || !i_rst_n);
 
   // ===========================================================================
   // Design
@@ -166,16 +165,13 @@ module dmp_fv_cf_output
     end
   end
 
-  a_env_end_closed :
-  assume property (@(posedge i_clk) !i_rst_n || !i_item_valid || !i_item_end || (loads_held != '0));
+  always_comb a_env_end_closed : assume (!i_rst_n || !i_item_valid || !i_item_end || (loads_held != '0));
 
   // a filling load holds a bank
-  a_env_held :
-  assume property (@(posedge i_clk) !i_rst_n || !(rec_valid && i_rec_ready && !table_open_r) ||
+  always_comb a_env_held : assume (!i_rst_n || !(rec_valid && i_rec_ready && !table_open_r) ||
                    (32'(loads_held) < HELD_MAX));
 
-  a_env_item_kind :
-  assume property (@(posedge i_clk) !i_item_valid || (i_item_kind == KIND_RECORD) ||
+  always_comb a_env_item_kind : assume (!i_item_valid || (i_item_kind == KIND_RECORD) ||
                    (i_item_kind == KIND_CLUSTER));
 
   // ===========================================================================

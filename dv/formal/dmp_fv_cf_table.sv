@@ -48,8 +48,7 @@ module dmp_fv_cf_table
 
   always_ff @(posedge i_clk) started_r <= 1'b1;
 
-  a_env_reset_first :
-  assume property (@(posedge i_clk) started_r || !i_rst_n);
+  always_comb a_env_reset_first : assume (started_r || !i_rst_n);
 
   // ===========================================================================
   // Input contract
@@ -86,9 +85,9 @@ module dmp_fv_cf_table
     assign rec_last   = i_rec_last;
     assign load_close = i_close;
 
-    a_env_last : assume property (@(posedge i_clk) contract_last);
+    always_comb a_env_last : assume (contract_last);
 
-    a_env_close : assume property (@(posedge i_clk) contract_close);
+    always_comb a_env_close : assume (contract_close);
   end
 
   // ===========================================================================
@@ -231,7 +230,7 @@ module dmp_fv_cf_table
     );
 
     if (WALK_READY) begin : g_walk_ready
-      a_env_walk_ready : assume property (@(posedge i_clk) i_walk_ready);
+      always_comb a_env_walk_ready : assume (i_walk_ready);
     end
 
     always_comb a_input_last : assert (!i_rst_n || contract_last);

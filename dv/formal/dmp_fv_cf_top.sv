@@ -28,8 +28,7 @@ module dmp_fv_cf_top
 
   always_ff @(posedge i_clk) started_r <= 1'b1;
 
-  a_env_reset_first :
-  assume property (@(posedge i_clk) started_r || !i_rst_n);
+  always_comb a_env_reset_first : assume (started_r || !i_rst_n);
 
   // ===========================================================================
   // Design
@@ -69,8 +68,7 @@ module dmp_fv_cf_top
   );
 
   if (ENCODE_READY) begin : g_encode_ready
-    a_env_encode_ready :
-    assume property (@(posedge i_clk) !i_rst_n || u_dut.walk_ready);
+    always_comb a_env_encode_ready : assume (!i_rst_n || u_dut.walk_ready);
   end
 
   // ===========================================================================
