@@ -73,10 +73,10 @@ package dmp_mc_pkg;
   } chip_record_t;
 
   typedef enum logic [1:0] {
-    HDR_IDLE     = 2'd0,
-    HDR_STREAM   = 2'd1,
-    HDR_TRIGGER  = 2'd2,
-    HDR_TIMEOUT  = 2'd3
+    HDR_IDLE    = 2'd0,
+    HDR_STREAM  = 2'd1,
+    HDR_TRIGGER = 2'd2,
+    HDR_TIMEOUT = 2'd3
   } header_type_e;
 
   // header or idle word, ctrl = 1; a stored crossing header carries the
@@ -114,12 +114,12 @@ package dmp_mc_pkg;
   localparam logic [3:0] CHIP_MARKER = 4'hC;
 
   typedef struct packed {
-    logic [3:0]                 marker;
-    trig_id_t                   trig_id;
-    logic                       trig_lost;
-    logic [NUM_CHIPS_MAX-1:0]   empty;
-    logic [6:0]                 reserved;
-    logic [3:0]                 blocks;
+    logic [3:0]               marker;
+    trig_id_t                 trig_id;
+    logic                     trig_lost;
+    logic [NUM_CHIPS_MAX-1:0] empty;
+    logic [6:0]               reserved;
+    logic [3:0]               blocks;
   } event_header_t;
 
   typedef struct packed {
