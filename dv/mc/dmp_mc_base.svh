@@ -13,7 +13,8 @@ localparam int          MC_DESC_FRAGMENTS  = 15;
 localparam int          MC_BUF_WORDS       = 256;
 localparam int          MC_RECORDS_MAX     = 255;
 localparam int          MC_CLOSE_LATENCY   = 2;
-localparam int          MC_COUNT_LATENCY   = 2;
+// counters of chip words step a few cycles after the word, the cycle open
+localparam int          MC_COUNT_SPREAD    = 6;
 localparam int          MC_MIN_SPACING     = 4;
 localparam int          MC_CYCLES_PER_BC   = 12;
 localparam longint      MC_NEVER           = 64'sh3FFF_FFFF_FFFF_FFFF;

@@ -39,6 +39,10 @@ class dmp_mc_env;
   longint      status_second_cycles;
   bit          strict_counters;
 
+  // STATUS read whenever the APB is free, whose TRIG_LEVEL tells the model
+  // how many events were built
+  bit          status_poll;
+
   longint      drain_limit = 400000;
   int          errors;
 
@@ -247,6 +251,7 @@ class dmp_mc_env;
     cycle++;
     rst_n     = !(cycle >= reset_from && cycle < reset_to);
     vif.rst_n = rst_n;
+    if (status_poll && rst_n && !apb.busy()) void'(apb.post(1'b0, MC_ADDR_STATUS, 0));
     apb.drive(vif, cycle, rst_n);
     status_second = apb.access_cycle_of(cycle) == 2 && !apb.current.write && apb.current.addr == MC_ADDR_STATUS;
     if (status_second) status_second_cycles++;
@@ -432,9 +437,9 @@ class dmp_mc_env;
     $display("env: events checked %0d, blocks %0d (empty %0d), records %0d, cut by reset %0d, dropped by reset %0d",
              sb.events_checked, sb.blocks_checked, sb.empty_blocks, sb.records_checked, sb.events_cut,
              sb.events_dropped_by_reset);
-    $display("env: undecided: decisions %0d, receiver %0d, drop entries %0d, resolved by the design %0d, worlds %0d",
+    $display("env: undecided: decisions %0d, receiver %0d, drop entries %0d, resolved by the design %0d, by later bounds %0d, worlds %0d",
              model.undecided_decisions, model.undecided_receiver, model.undecided_drop_entry,
-             sb.undecided_resolved, model.worlds_total());
+             sb.undecided_resolved, model.claims_refuted, model.worlds_total());
     $display("env: counter reads exact %0d, bounded %0d, STATUS reads %0d, APB reads %0d writes %0d refused %0d",
              reads_exact, reads_bounded, level_reads, apb.reads, apb.writes, apb.refused);
     monitor_report();

@@ -154,6 +154,7 @@ class dmp_mc_outcome;
   longint    dec_lo;
   longint    dec_hi;
   longint    pop_lo[$];
+  longint    pop_hi[$];
 
   function bit same(dmp_mc_outcome other);
     return kind == other.kind && stale == other.stale && consumed == other.consumed &&
@@ -181,12 +182,24 @@ class dmp_mc_world;
   bit             resync = 1'b1;
   bit             protocol;
   dmp_mc_fragment open;
+  // open cycle of the fragment for which a world with it dropped exists
+  longint         drop_sibling = -1;
+
+  // room found at a first header (queue) or word (buffer) while it was open,
+  // kept until later bounds settle or refute it
+  int             claim_kind[$];
+  longint         claim_at[$];
+  longint         claim_to[$];
+  int             claim_words[$];
+  bit             claim_room[$];
 
   // queue: per entry the event that took it, and when it leaves
   dmp_mc_entry    entries[$];
   int             taken_by[$];
   longint         leave_lo[$];
   longint         leave_fixed_hi[$];
+  bit             leave_known[$];
+  bit             read_later[$];
   int             head;
   int             next_event;
 
@@ -199,7 +212,9 @@ class dmp_mc_world;
   longint         retry_at;
   bit             dirty = 1'b1;
   dmp_mc_outcome  found[$];
-  longint         early_lo;
+  longint         early_decided;
+  longint         early_retry;
+  int             may_take = MC_DESC_DEPTH + 1;
 
   function new(int chip);
     this.chip = chip;
@@ -212,17 +227,36 @@ class dmp_mc_world;
     other.resync   = resync;
     other.protocol = protocol;
     other.open     = open == null ? null : open.copy();
+    other.drop_sibling = drop_sibling;
+    other.claim_kind   = claim_kind;
+    other.claim_at     = claim_at;
+    other.claim_to     = claim_to;
+    other.claim_words  = claim_words;
+    other.claim_room   = claim_room;
     foreach (entries[i]) other.entries.push_back(entries[i].copy());
     other.taken_by       = taken_by;
     other.leave_lo       = leave_lo;
     other.leave_fixed_hi = leave_fixed_hi;
+    other.leave_known    = leave_known;
+    other.read_later     = read_later;
     other.head           = head;
     other.next_event     = next_event;
     other.outcomes       = outcomes;
     for (int f = 0; f < MC_CHIP_COUNTERS; f++) other.count[f] = count[f].copy();
     other.retry_at = retry_at;
+    other.may_take = may_take;
     other.dirty    = 1'b1;
     return other;
+  endfunction
+
+  // kind 0 queue room, 1 buffer room, 2 trigger ID queued (words holds it),
+  // 3 drop entry renamed (words holds the serial of the renamed entry)
+  function void claim(int kind, longint t, int words, bit room, longint to = 0);
+    claim_kind.push_back(kind);
+    claim_at.push_back(t);
+    claim_to.push_back(to);
+    claim_words.push_back(words);
+    claim_room.push_back(room);
   endfunction
 
   function void add_entry(dmp_mc_entry entry);
@@ -230,6 +264,8 @@ class dmp_mc_world;
     taken_by.push_back(-1);
     leave_lo.push_back(MC_NEVER);
     leave_fixed_hi.push_back(MC_NEVER);
+    leave_known.push_back(1'b0);
+    read_later.push_back(1'b0);
     dirty = 1'b1;
   endfunction
 
@@ -240,15 +276,20 @@ class dmp_mc_world;
 
   // drops entries that left long ago
   function void trim(longint cutoff, dmp_mc_model model);
-    while (head > 0 && entries.size() > 0 && taken_by[0] >= 0 && leave_hi(0, model) < cutoff) begin
+    while (head > 0 && entries.size() > 0 && taken_by[0] >= 0 && free_hi(0, model) < cutoff) begin
       void'(entries.pop_front());
       void'(taken_by.pop_front());
       void'(leave_lo.pop_front());
       void'(leave_fixed_hi.pop_front());
+      void'(leave_known.pop_front());
+      void'(read_later.pop_front());
       head--;
     end
   endfunction
 
+  // Last cycle in which entry i may still be in the queue. A descriptor
+  // leaves its queue when the merge decides on it; the words of a fragment
+  // taken as a block are freed as they are read, by the event's build.
   function longint leave_hi(int i, dmp_mc_model model);
     longint hi;
     hi = leave_fixed_hi[i];
@@ -258,6 +299,11 @@ class dmp_mc_world;
       if (built < hi) hi = built;
     end
     return hi;
+  endfunction
+
+  function longint free_hi(int i, dmp_mc_model model);
+    if (read_later[i] && taken_by[i] >= 0) return model.build_hi_of(taken_by[i]);
+    return leave_hi(i, model);
   endfunction
 endclass
 
@@ -375,14 +421,22 @@ class dmp_mc_model;
   longint           chip_en_edge[$];
   bit [7:0]         chip_en_value[$];
 
+  // choices of the pass in progress
+  bit               script[$];
+  int               script_pos;
+  bit               taken[$];
+  int               unforced[$];
+
   // undecided outcomes and what the tests did not keep clear of
   longint           undecided_decisions;
   longint           undecided_receiver;
   longint           undecided_drop_entry;
   longint           undecided_triggers;
+  longint           claims_refuted;
   longint           unclear;
   int               errors;
   bit               trace;
+  bit               debug;
 
   // cover
   longint           cover_buffer_full;
@@ -401,6 +455,7 @@ class dmp_mc_model;
     for (int c = 0; c < MC_CHIPS; c++) chips[c] = new(c);
     trig_lost_count = new(MC_LINK_COUNT_MAX);
     trace           = $test$plusargs("trace");
+    debug           = $test$plusargs("debug_split");
     reset_cfg();
   endfunction
 
@@ -638,7 +693,7 @@ class dmp_mc_model;
         cover_trigger_duplicate++;
       end
       lost_pending = 1'b1;
-      trig_lost_count.step(t, t + MC_COUNT_LATENCY);
+      trig_lost_count.step(t, t + MC_COUNT_SPREAD);
       if (trace) $display("model: cycle %0d: trigger ID %0d lost", t, id);
       return;
     end
@@ -684,6 +739,7 @@ class dmp_mc_model;
     if (trig) trigger(t, trig_id, sync_read);
     for (int c = 0; c < MC_CHIPS; c++) chip_cycle(c, t, valid[c], data[c], ctrl[c], error[c], locked[c]);
     advance();
+    if (t % 8 == 0) foreach (chips[c]) check_claims(chips[c]);
     if (t % 1024 == 0) housekeeping();
   endfunction
 
@@ -737,38 +793,83 @@ class dmp_mc_model;
 
     // loss of lock closes the open fragment, resync when it returns
     if (!locked) begin
-      foreach (chip.worlds[w]) begin
-        dmp_mc_world world = chip.worlds[w];
-        if (fell && world.open != null) begin
-          world.open.flags[FLAG_LINK] = 1'b1;
-          cover_lock_close++;
-          close_fragment(world, t);
-        end
-        world.resync   = 1'b1;
-        world.protocol = 1'b0;
-      end
+      snapshot = chip.worlds;
+      foreach (snapshot[w]) branches(chip, snapshot[w], t, 1'b1, data, ctrl);
+      if (fell) cover_lock_close++;
       return;
     end
     if (!valid) return;
 
     // rate check first, then decode errors
     if (t - chip.last_passed < MC_MIN_SPACING) begin
-      foreach (chip.worlds[w]) chip.worlds[w].count[CNT_RATE].step(t + MC_COUNT_LATENCY, t + MC_COUNT_LATENCY);
+      foreach (chip.worlds[w]) chip.worlds[w].count[CNT_RATE].step(t, t + MC_COUNT_SPREAD);
       return;
     end
     chip.last_passed = t;
     snapshot         = chip.worlds;
     foreach (snapshot[w]) begin
       if (error) begin
-        snapshot[w].count[CNT_DECODE].step(t + MC_COUNT_LATENCY, t + MC_COUNT_LATENCY);
+        snapshot[w].count[CNT_DECODE].step(t, t + MC_COUNT_SPREAD);
         if (snapshot[w].open != null && !snapshot[w].resync && !snapshot[w].protocol) begin
           snapshot[w].open.flags[FLAG_CORRUPT] = 1'b1;
           snapshot[w].open.idle_run            = 0;
         end
       end else begin
-        world_word(chip, snapshot[w], t, data, ctrl);
+        branches(chip, snapshot[w], t, 1'b0, data, ctrl);
       end
     end
+  endfunction
+
+  // One word (or a loss of lock) on one world, and on a copy for every open
+  // choice met on the way.
+  function void branches(dmp_mc_chip_model chip, dmp_mc_world world, longint t, bit lock_fall, bit [31:0] data,
+                         bit ctrl);
+    dmp_mc_world start_state;
+    bit          first_taken[$];
+    int          first_unforced[$];
+    start_state = world.open != null && world.open.dropping ? world.copy() : null;
+    script = {};
+    run(chip, world, t, lock_fall, data, ctrl);
+    if (start_state == null || unforced.size() == 0) return;
+    first_taken    = taken;
+    first_unforced = unforced;
+    explore(chip, start_state, t, lock_fall, data, ctrl, first_taken, first_unforced);
+  endfunction
+
+  function void run(dmp_mc_chip_model chip, dmp_mc_world world, longint t, bit lock_fall, bit [31:0] data, bit ctrl);
+    script_pos = 0;
+    taken      = {};
+    unforced   = {};
+    if (lock_fall) begin
+      if (world.open != null && chip.lock_edge[chip.lock_edge.size()-1] == t) begin
+        world.open.flags[FLAG_LINK] = 1'b1;
+        close_fragment(world, t);
+      end
+      world.resync   = 1'b1;
+      world.protocol = 1'b0;
+    end else begin
+      world_word(chip, world, t, data, ctrl);
+    end
+  endfunction
+
+  function void explore(dmp_mc_chip_model chip, dmp_mc_world start_state, longint t, bit lock_fall, bit [31:0] data,
+                        bit ctrl, bit path[$], int points[$]);
+    foreach (points[k]) begin
+      dmp_mc_world other;
+      bit          next_path[$];
+      int          next_points[$];
+      script = {};
+      for (int i = 0; i < points[k]; i++) script.push_back(path[i]);
+      script.push_back(1'b1);
+      other        = start_state.copy();
+      other.serial = ++world_serial;
+      run(chip, other, t, lock_fall, data, ctrl);
+      next_path   = taken;
+      next_points = unforced;
+      add_world(chip, other);
+      explore(chip, start_state, t, lock_fall, data, ctrl, next_path, next_points);
+    end
+    script = {};
   endfunction
 
   function void discard_open(dmp_mc_world world, longint t);
@@ -787,7 +888,7 @@ class dmp_mc_model;
       if (ctrl && (kind == HDR_TRIGGER || kind == HDR_TIMEOUT)) begin
         world.resync = 1'b0;
       end else begin
-        if (!(ctrl && kind == HDR_IDLE)) world.count[CNT_RESYNC].step(t + MC_COUNT_LATENCY, t + MC_COUNT_LATENCY);
+        if (!(ctrl && kind == HDR_IDLE)) world.count[CNT_RESYNC].step(t, t + MC_COUNT_SPREAD);
         return;
       end
     end
@@ -795,7 +896,7 @@ class dmp_mc_model;
       if (ctrl && (kind == HDR_TRIGGER || kind == HDR_TIMEOUT)) world.protocol = 1'b0;
       else begin
         if (!(ctrl && kind == HDR_IDLE))
-          world.count[CNT_PROTOCOL].step(t + MC_COUNT_LATENCY, t + MC_COUNT_LATENCY);
+          world.count[CNT_PROTOCOL].step(t, t + MC_COUNT_SPREAD);
         return;
       end
     end
@@ -817,7 +918,7 @@ class dmp_mc_model;
       HDR_STREAM: begin
         close_fragment(world, t);
         world.protocol = 1'b1;
-        world.count[CNT_PROTOCOL].step(t + MC_COUNT_LATENCY, t + MC_COUNT_LATENCY);
+        world.count[CNT_PROTOCOL].step(t, t + MC_COUNT_SPREAD);
       end
       HDR_TRIGGER: trigger_header(chip, world, t, data);
       default:     timeout_header(chip, world, t, data);
@@ -828,7 +929,7 @@ class dmp_mc_model;
     dmp_mc_fragment open;
     open = world.open;
     if (open == null) begin
-      world.count[CNT_PROTOCOL].step(t + MC_COUNT_LATENCY, t + MC_COUNT_LATENCY);
+      world.count[CNT_PROTOCOL].step(t, t + MC_COUNT_SPREAD);
       return;
     end
     open.idle_run = 0;
@@ -932,10 +1033,10 @@ class dmp_mc_model;
     world.open = null;
     seen       = t + latency;
 
-    if (open.flags[FLAG_FORMAT]) world.count[CNT_FORMAT].step(open.open_cycle + MC_COUNT_LATENCY, seen);
+    if (open.flags[FLAG_FORMAT]) world.count[CNT_FORMAT].step(open.open_cycle, seen + MC_COUNT_SPREAD);
     if (open.dropping) begin
       place_drop_entry(world, open, t, seen);
-      world.count[CNT_TRUNCATED].step(open.drop_cycle + MC_COUNT_LATENCY, seen);
+      world.count[CNT_TRUNCATED].step(open.drop_cycle, seen + MC_COUNT_SPREAD);
       return;
     end
 
@@ -951,10 +1052,23 @@ class dmp_mc_model;
     entry.change_lo   = '{seen};
     entry.change_hi   = '{seen};
     world.add_entry(entry);
-    world.count[CNT_FRAGMENTS].step(seen, seen);
-    if (open.over) world.count[CNT_TRUNCATED].step(open.over_cycle + MC_COUNT_LATENCY, seen);
+    world.count[CNT_FRAGMENTS].step(t, seen + MC_COUNT_SPREAD);
+    if (open.over) world.count[CNT_TRUNCATED].step(open.over_cycle, seen + MC_COUNT_SPREAD);
     if (trace)
       $display("model: cycle %0d: chip %0d world %0d closes %s", t, world.chip, world.serial, entry.text());
+  endfunction
+
+  // A choice the datasheet leaves open inside the handling of one word or
+  // condition. The first pass takes 0 at every point; each point it did not
+  // force is then taken as 1 by a pass of its own on a copy of the world.
+  function bit fork_point();
+    bit choice;
+    choice = script_pos < script.size() ? script[script_pos] : 1'b0;
+    if (script_pos >= script.size()) unforced.push_back(script_pos);
+    taken.push_back(choice);
+    script_pos++;
+    if (script_pos > script.size()) undecided_drop_entry++;
+    return choice;
   endfunction
 
   // 1 if the ID is in the map of queued IDs in every cycle from lo to hi, 0
@@ -977,49 +1091,31 @@ class dmp_mc_model;
     int     last;
     int     choice;
     int     queued_now;
-    longint border;
     last   = world.entries.size() - 1;
-    border = frontier(world);
 
+    // The world left without the entry claims the ID not queued in some
+    // cycle of the window, the one with it claims the ID queued in some.
     queued_now = id_queued(open.id, t, seen);
-    if (queued_now == 0) return;
     if (queued_now < 0) begin
-      dmp_mc_world other;
-      undecided_drop_entry++;
-      other        = world.copy();
-      other.serial = ++world_serial;
-      other.origin = $sformatf("drop entry of ID %0d left or not at cycle %0d", open.id, t);
-      add_world(chips[world.chip], other);
-    end
-
-    // 0 new entry, 1 rename, 2 open
-    choice = 0;
-    if (last >= 0 && world.entries[last].drop) begin
-      bit last_present;
-      bit last_gone;
-      bit earlier_present;
-      bit earlier_open;
-      last_present    = leave_lo_of(world, last, border) > seen;
-      last_gone       = world.leave_hi(last, this) < t;
-      earlier_present = 1'b0;
-      earlier_open    = 1'b0;
-      for (int i = 0; i < last; i++) begin
-        if (leave_lo_of(world, i, border) > seen) earlier_present = 1'b1;
-        else if (world.leave_hi(i, this) >= t) earlier_open = 1'b1;
+      if (fork_point()) begin
+        world.claim(2, t, int'(open.id), 1'b1, seen);
+        world.origin = $sformatf("drop entry of ID %0d left out at cycle %0d", open.id, t);
+        return;
       end
-      if (last_gone || (!earlier_present && !earlier_open)) choice = 0;
-      else if (last_present && earlier_present) choice = 1;
-      else choice = 2;
+      world.claim(2, t, int'(open.id), 1'b0, seen);
     end
+    if (queued_now == 0) return;
+
+    choice = last >= 0 ? drop_choice(world, world.entries[last].serial, t, seen) : 0;
     if (choice == 2) begin
-      dmp_mc_world other;
-      undecided_drop_entry++;
-      other        = world.copy();
-      other.serial = ++world_serial;
-      other.origin = $sformatf("drop entry renamed or new at cycle %0d", t);
-      rename_drop(other, last, open.id, seen);
-      add_world(chips[world.chip], other);
-      choice = 0;
+      if (fork_point()) begin
+        world.claim(3, t, world.entries[last].serial, 1'b0, seen);
+        world.origin = $sformatf("drop entry renamed at cycle %0d", t);
+        choice       = 1;
+      end else begin
+        world.claim(3, t, world.entries[last].serial, 1'b1, seen);
+        choice = 0;
+      end
     end
     if (choice == 1) begin
       rename_drop(world, last, open.id, seen);
@@ -1040,6 +1136,30 @@ class dmp_mc_model;
     if (trace) $display("model: cycle %0d: chip %0d world %0d drop entry ID %0d", t, world.chip, world.serial, open.id);
   endfunction
 
+  // 0 a new drop entry, 1 a rename of entry last (by serial), 2 open: the
+  // last entry renames if it is a drop entry still in the queue and not at
+  // its head when the new entry is written, from cycle t to seen
+  function int drop_choice(dmp_mc_world world, int serial, longint t, longint seen);
+    int last;
+    bit last_present;
+    bit last_gone;
+    bit earlier_present;
+    bit earlier_open;
+    last = world.entry_index(serial);
+    if (last < 0 || !world.entries[last].drop) return 0;
+    last_present    = leave_lo_of(world, last) > seen;
+    last_gone       = world.leave_hi(last, this) < t;
+    earlier_present = 1'b0;
+    earlier_open    = 1'b0;
+    for (int i = 0; i < last; i++) begin
+      if (leave_lo_of(world, i) > seen) earlier_present = 1'b1;
+      else if (world.leave_hi(i, this) >= t) earlier_open = 1'b1;
+    end
+    if (last_gone || (!earlier_present && !earlier_open)) return 0;
+    if (last_present && earlier_present) return 1;
+    return 2;
+  endfunction
+
   function void rename_drop(dmp_mc_world world, int index, bit [7:0] id, longint seen);
     dmp_mc_entry entry;
     entry = world.entries[index];
@@ -1050,26 +1170,56 @@ class dmp_mc_model;
     cover_drop_update++;
   endfunction
 
-  // earliest cycle at which an entry that no decided event took can leave
-  function longint frontier(dmp_mc_world world);
-    if (world.next_event < events.size()) return event_s_lo(world.next_event);
-    return now + 2;
+  // Entries from the head that the event can take: up to the first whose
+  // ID is the event's or queued behind it, whatever the cycle.
+  function int reach(dmp_mc_world world, dmp_mc_event e);
+    for (int i = world.head; i < world.entries.size(); i++) begin
+      dmp_mc_entry entry;
+      entry = world.entries[i];
+      foreach (entry.ids[k]) begin
+        if (entry.ids[k] == e.id) return i - world.head + 1;
+        for (int j = e.serial + 1; j < events.size(); j++) if (events[j].id == entry.ids[k]) return i - world.head + 1;
+      end
+    end
+    return world.entries.size() - world.head + 1;
   endfunction
 
-  function longint leave_lo_of(dmp_mc_world world, int i, longint border);
-    return world.taken_by[i] >= 0 ? world.leave_lo[i] : border;
+  // Earliest cycle at which entry i, which no decided event took, can
+  // leave: the next event may take the entries it reaches, and the ones
+  // behind them wait for a later event.
+  function longint frontier(dmp_mc_world world, int i);
+    int next;
+    next = world.next_event;
+    if (next >= events.size()) return now + 2;
+    if (i < world.head + world.may_take) return event_s_lo(next) + 1;
+    return build_lo_of(next) + 2;
+  endfunction
+
+  function longint leave_lo_of(dmp_mc_world world, int i);
+    return world.leave_known[i] ? world.leave_lo[i] : frontier(world, i);
+  endfunction
+
+  // The words of a fragment taken as a block are read once every chip of its
+  // event is decided, from the cycle the event header is offered.
+  function longint free_lo_of(dmp_mc_world world, int i);
+    longint lo;
+    lo = leave_lo_of(world, i);
+    if (world.read_later[i] && world.taken_by[i] >= 0) begin
+      longint offered;
+      offered = build_lo_of(world.taken_by[i]) - 1;
+      if (offered > lo) lo = offered;
+    end
+    return lo;
   endfunction
 
   // 1 if the fragment may be stored, after splitting the world where open
   function bit queue_room(dmp_mc_chip_model chip, dmp_mc_world world, longint t);
     int     present_lo;
     int     present_hi;
-    longint border;
-    border       = frontier(world);
     present_lo = 0;
     present_hi = 0;
     foreach (world.entries[i]) begin
-      if (leave_lo_of(world, i, border) > t) present_lo++;
+      if (leave_lo_of(world, i) > t) present_lo++;
       if (world.leave_hi(i, this) >= t) present_hi++;
     end
     if (present_hi < MC_DESC_FRAGMENTS) return 1'b1;
@@ -1079,21 +1229,25 @@ class dmp_mc_model;
       return 1'b0;
     end
     undecided_receiver++;
-    split(chip, world, $sformatf("queue count %0d to %0d at cycle %0d", present_lo, present_hi, t), 1'b1, t);
+    if (debug) dump(world, t);
+    begin
+      dmp_mc_world other;
+      other = split(chip, world, $sformatf("queue count %0d to %0d at cycle %0d", present_lo, present_hi, t), 1'b1, t);
+      other.claim(0, t, 0, 1'b0);
+      world.claim(0, t, 0, 1'b1);
+    end
     return 1'b1;
   endfunction
 
   function bit store_words(dmp_mc_chip_model chip, dmp_mc_world world, longint t, int needed);
     int     used_lo;
     int     used_hi;
-    longint border;
-    border    = frontier(world);
     used_lo = world.open.words.size();
     used_hi = used_lo;
     foreach (world.entries[i]) begin
       if (world.entries[i].drop) continue;
-      if (leave_lo_of(world, i, border) > t) used_lo += world.entries[i].words.size();
-      if (world.leave_hi(i, this) >= t) used_hi += world.entries[i].words.size();
+      if (free_lo_of(world, i) > t) used_lo += world.entries[i].words.size();
+      if (world.free_hi(i, this) >= t) used_hi += world.entries[i].words.size();
     end
     if (used_hi + needed <= MC_BUF_WORDS) return 1'b1;
     if (used_lo + needed > MC_BUF_WORDS) begin
@@ -1101,13 +1255,19 @@ class dmp_mc_model;
       drop_fragment(chip, world, t);
       return 1'b0;
     end
-    undecided_receiver++;
-    split(chip, world, $sformatf("buffer use %0d to %0d at cycle %0d", used_lo, used_hi, t), 1'b1, t);
+    // A drop at a later word of the same fragment leaves the state of the
+    // drop at an earlier one, so one world with the fragment dropped is kept.
+    if (world.drop_sibling != world.open.open_cycle) begin
+      undecided_receiver++;
+      void'(split(chip, world, $sformatf("buffer use %0d to %0d at cycle %0d", used_lo, used_hi, t), 1'b1, t));
+      world.drop_sibling = world.open.open_cycle;
+    end
+    world.claim(1, t, world.open.words.size() + needed, 1'b1);
     return 1'b1;
   endfunction
 
   // keeps this world as the stored case and adds one with the fragment dropped
-  function void split(dmp_mc_chip_model chip, dmp_mc_world world, string why, bit dropped, longint t);
+  function dmp_mc_world split(dmp_mc_chip_model chip, dmp_mc_world world, string why, bit dropped, longint t);
     dmp_mc_world other;
     other        = world.copy();
     other.serial = ++world_serial;
@@ -1115,6 +1275,96 @@ class dmp_mc_model;
     if (dropped) drop_fragment(chip, other, t);
     add_world(chip, other);
     if (trace) $display("model: cycle %0d: chip %0d world %0d splits: %s", t, chip.chip, world.serial, why);
+    return other;
+  endfunction
+
+  // entries in the queue, or words in the buffer, at cycle t, for certain
+  // and at most; only entries closed by then count
+  function void held_at(dmp_mc_world world, longint t, bit buffer, output int lo, output int hi);
+    lo = 0;
+    hi = 0;
+    foreach (world.entries[i]) begin
+      int size;
+      if (world.entries[i].close_cycle > t) continue;
+      if (buffer && world.entries[i].drop) continue;
+      size = buffer ? world.entries[i].words.size() : 1;
+      if ((buffer ? free_lo_of(world, i) : leave_lo_of(world, i)) > t) lo += size;
+      if ((buffer ? world.free_hi(i, this) : world.leave_hi(i, this)) >= t) hi += size;
+    end
+  endfunction
+
+  // Drops the worlds whose room, or lack of it, later bounds refute.
+  function void check_claims(dmp_mc_chip_model chip);
+    dmp_mc_world kept[$];
+    if (chip.worlds.size() < 2) return;
+    foreach (chip.worlds[w]) begin
+      dmp_mc_world world;
+      bit          refuted;
+      int          k;
+      world   = chip.worlds[w];
+      refuted = 1'b0;
+      k       = 0;
+      while (k < world.claim_at.size()) begin
+        int lo;
+        int hi;
+        int limit;
+        bit settled;
+        if (world.claim_kind[k] == 3) begin
+          int choice;
+          choice = drop_choice(world, world.claim_words[k], world.claim_at[k], world.claim_to[k]);
+          lo    = choice == 1 ? 1 : 0;
+          hi    = choice == 0 ? 0 : 1;
+          limit = 1;
+        end else if (world.claim_kind[k] == 2) begin
+          int queued_then;
+          queued_then = id_queued(8'(world.claim_words[k]), world.claim_at[k], world.claim_to[k]);
+          lo    = queued_then == 1 ? 1 : 0;
+          hi    = queued_then == 0 ? 0 : 1;
+          limit = 1;
+        end else begin
+          held_at(world, world.claim_at[k], world.claim_kind[k] == 1, lo, hi);
+          if (world.claim_kind[k] == 1) begin
+            lo += world.claim_words[k];
+            hi += world.claim_words[k];
+            limit = MC_BUF_WORDS + 1;
+          end else begin
+            limit = MC_DESC_FRAGMENTS;
+          end
+        end
+        if (world.claim_room[k] ? lo >= limit : hi < limit) refuted = 1'b1;
+        if (debug)
+          $display("model: cycle %0d: chip %0d world %0d claims %0d %s at %0d, held %0d..%0d, limit %0d%s", now,
+                   chip.chip, world.serial, world.claim_kind[k], world.claim_room[k] ? "room" : "no room",
+                   world.claim_at[k], lo, hi, limit, refuted ? ", refuted" : "");
+        settled = world.claim_room[k] ? hi < limit : lo >= limit;
+        if (settled || world.claim_at[k] < now - 1500) begin
+          world.claim_kind.delete(k);
+          world.claim_at.delete(k);
+          world.claim_to.delete(k);
+          world.claim_words.delete(k);
+          world.claim_room.delete(k);
+        end else begin
+          k++;
+        end
+      end
+      if (!refuted) kept.push_back(world);
+    end
+    if (kept.size() > 0 && kept.size() < chip.worlds.size()) begin
+      claims_refuted += chip.worlds.size() - kept.size();
+      chip.worlds = kept;
+    end
+  endfunction
+
+  function void dump(dmp_mc_world world, longint t);
+    $display("model: cycle %0d: front %0d (s %0d..%0d, build %0d..%0d), chip %0d world %0d next %0d head %0d",
+             t, front, front < events.size() ? events[front].s_lo : -1,
+             front < events.size() ? events[front].s_hi : -1, front < events.size() ? build_lo_of(front) : -1,
+             front < events.size() ? events[front].build_hi : -1, world.chip, world.serial, world.next_event,
+             world.head);
+    foreach (world.entries[i])
+      $display("model:   %s taken %0d known %0d leave %0d..%0d words %0d..%0d", world.entries[i].text(),
+               world.taken_by[i], world.leave_known[i], leave_lo_of(world, i), world.leave_hi(i, this),
+               free_lo_of(world, i), world.free_hi(i, this));
   endfunction
 
   function void add_world(dmp_mc_chip_model chip, dmp_mc_world world);
@@ -1124,6 +1374,7 @@ class dmp_mc_model;
       return;
     end
     chip.worlds.push_back(world);
+    if (debug) $display("model: cycle %0d: chip %0d world %0d added: %s", now, chip.chip, world.serial, world.origin);
   endfunction
 
   // Drops the open fragment whole; its entry comes at its close.
@@ -1155,7 +1406,7 @@ class dmp_mc_model;
   // the one after the start, and two cycles after a discard. combo bit 0
   // takes the latest start, bit 1 the latest entry of each descriptor.
   function dmp_mc_outcome evaluate(dmp_mc_chip_model chip, dmp_mc_world world, dmp_mc_event e, int combo,
-                                   output longint retry);
+                                   output longint retry, output longint discarded[$]);
     bit            entry_late;
     longint        t;
     int            i;
@@ -1173,10 +1424,12 @@ class dmp_mc_model;
     waited     = 1'b0;
     retry      = MC_NEVER;
 
+    discarded = {};
     forever begin
       longint next;
       if (t > now || (deferred && t > deferred_cycle)) begin
-        retry = t;
+        retry     = t;
+        discarded = pops;
         return null;
       end
       next = MC_NEVER;
@@ -1244,6 +1497,8 @@ class dmp_mc_model;
     result.dec_lo          = t;
     result.dec_hi          = t;
     result.pop_lo          = pops;
+    result.pop_hi          = pops;
+    discarded              = pops;
     make_block(world.chip, world, result);
     return result;
   endfunction
@@ -1341,7 +1596,7 @@ class dmp_mc_model;
         dmp_mc_world world = chips[c].worlds[w];
         if (world.next_event != e.serial) continue;
         if (world.dirty || now >= world.retry_at) evaluate_world(chips[c], world, e, 1'b1);
-        if (world.early_lo < chip_lo) chip_lo = world.early_lo;
+        if (early_lo(world) < chip_lo) chip_lo = early_lo(world);
       end
       if (chip_lo > lo) lo = chip_lo;
     end
@@ -1366,11 +1621,11 @@ class dmp_mc_model;
       end
       if (!(world.dirty || now >= world.retry_at)) begin
         all_done = 1'b0;
-        if (world.early_lo < lo) lo = world.early_lo;
+        if (early_lo(world) < lo) lo = early_lo(world);
         continue;
       end
       evaluate_world(chip, world, e, 1'b0);
-      if (world.early_lo < lo) lo = world.early_lo;
+      if (early_lo(world) < lo) lo = early_lo(world);
       if (world.found.size() == 0) begin
         all_done = 1'b0;
         continue;
@@ -1401,31 +1656,56 @@ class dmp_mc_model;
   function void evaluate_world(dmp_mc_chip_model chip, dmp_mc_world world, dmp_mc_event e, bit early_only);
     longint retry_min;
     bit     pending;
-    world.found    = {};
-    world.early_lo = MC_NEVER;
-    retry_min      = MC_NEVER;
-    pending        = 1'b0;
+    int     sure_count;
+    longint sure_lo[$];
+    longint sure_hi[$];
+    world.found         = {};
+    world.early_decided = MC_NEVER;
+    world.early_retry   = MC_NEVER;
+    retry_min           = MC_NEVER;
+    pending             = 1'b0;
+    sure_count          = -1;
+    world.may_take      = reach(world, e);
     for (int combo = 0; combo < 4; combo++) begin
       dmp_mc_outcome result;
       longint        retry;
+      longint        discarded[$];
       bit            known;
+      int            count;
       if (early_only && combo[0]) continue;
-      result = evaluate(chip, world, e, combo, retry);
+      result = evaluate(chip, world, e, combo, retry, discarded);
+
+      // entries discarded under every reading so far, with their cycles
+      count = result == null ? discarded.size() : result.stale + result.drops_discarded;
+
+      if (sure_count < 0 || count < sure_count) sure_count = count;
+      for (int k = 0; k < count; k++) begin
+        if (k >= sure_lo.size()) begin
+          sure_lo.push_back(discarded[k]);
+          sure_hi.push_back(discarded[k]);
+        end else begin
+          if (discarded[k] < sure_lo[k]) sure_lo[k] = discarded[k];
+          if (discarded[k] > sure_hi[k]) sure_hi[k] = discarded[k];
+        end
+      end
+
       if (result == null) begin
         pending = 1'b1;
         if (retry < retry_min) retry_min = retry;
-        if (!combo[0] && retry < world.early_lo) world.early_lo = retry;
+        if (!combo[0] && retry < world.early_retry) world.early_retry = retry;
         continue;
       end
-      if (!combo[0] && result.dec_lo < world.early_lo) world.early_lo = result.dec_lo;
+      if (!combo[0] && result.dec_lo < world.early_decided) world.early_decided = result.dec_lo;
       known = 1'b0;
       foreach (world.found[k]) begin
         if (world.found[k].same(result)) begin
           known = 1'b1;
           if (result.dec_lo < world.found[k].dec_lo) world.found[k].dec_lo = result.dec_lo;
           if (result.dec_hi > world.found[k].dec_hi) world.found[k].dec_hi = result.dec_hi;
-          foreach (result.pop_lo[p])
+          foreach (result.pop_lo[p]) begin
             if (result.pop_lo[p] < world.found[k].pop_lo[p]) world.found[k].pop_lo[p] = result.pop_lo[p];
+            if (result.pop_hi[p] > world.found[k].pop_hi[p]) world.found[k].pop_hi[p] = result.pop_hi[p];
+          end
         end
       end
       if (!known) world.found.push_back(result);
@@ -1433,18 +1713,48 @@ class dmp_mc_model;
     world.dirty    = 1'b0;
     world.retry_at = retry_min;
     if (pending || early_only) world.found = {};
+
+    // a stale discard while the decision still waits frees its place now
+    if (pending && !early_only) begin
+      for (int k = 0; k < sure_count; k++) begin
+        int index;
+        index = world.head + k;
+        if (world.taken_by[index] >= 0) continue;
+        world.leave_lo[index]       = sure_lo[k];
+        world.leave_fixed_hi[index] = sure_hi[k];
+        world.leave_known[index]    = 1'b1;
+      end
+    end
+  endfunction
+
+  // Earliest decision of a world at its latest evaluation. A reading still
+  // waiting may be decided by a descriptor not yet seen, from the next cycle.
+  function longint early_lo(dmp_mc_world world);
+    longint lo;
+    lo = world.early_decided;
+    if (world.early_retry != MC_NEVER || world.early_decided == MC_NEVER) begin
+      longint waiting;
+      waiting = world.early_retry < now + 1 ? world.early_retry : now + 1;
+      if (waiting < lo) lo = waiting;
+    end
+    return lo;
   endfunction
 
   function void apply(dmp_mc_world world, dmp_mc_event e, dmp_mc_outcome result);
     for (int k = 0; k < result.consumed; k++) begin
       int index;
+      bit read_later;
       index                       = world.head + k;
+      read_later                  = result.kind == OUT_MATCH && k == result.consumed - 1;
       world.taken_by[index]       = e.serial;
       world.leave_lo[index]       = result.pop_lo.size() > k ? result.pop_lo[k] : result.dec_lo;
-      world.leave_fixed_hi[index] = MC_NEVER;
+      world.leave_fixed_hi[index] = result.pop_hi.size() <= k ? MC_NEVER : result.pop_hi[k];
+      world.leave_known[index]    = 1'b1;
+      world.read_later[index]     = read_later;
     end
     world.head      += result.consumed;
     world.next_event = e.serial + 1;
+    world.may_take   = MC_DESC_DEPTH + 1;
     world.dirty      = 1'b1;
     world.retry_at   = MC_NEVER;
     for (int k = 0; k < result.stale; k++)
@@ -1469,6 +1779,7 @@ class dmp_mc_model;
         world.taken_by[i]       = e.serial;
         world.leave_lo[i]       = e.s_lo + 1;
         world.leave_fixed_hi[i] = e.s_hi + 1;
+        world.leave_known[i]    = 1'b1;
         world.head              = i + 1;
         cover_flush++;
       end

@@ -162,6 +162,7 @@ class dmp_mc_scoreboard;
       if (!e.sample[c]) begin
         if (header[11 + c])
           fail(cycle, $sformatf("event %0d (ID %0d): EMPTY bit %0d set for a disabled chip", e.serial, e.id, c));
+        foreach (chips[c].worlds[w]) void'(chips[c].worlds[w].outcomes.pop_front());
         continue;
       end
       got.block(b, block);

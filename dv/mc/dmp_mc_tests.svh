@@ -12,7 +12,6 @@ class dmp_mc_tests;
   longint    lossless_records = LOSSLESS_RECORDS;
   bit        lossless_target;
   bit        trigger_target;
-  bit        reads_running;
 
   function new(dmp_mc_env env, longint seed);
     this.env = env;
@@ -117,10 +116,22 @@ class dmp_mc_tests;
   // Building blocks
   // ---------------------------------------------------------------------------
   // Waits out reset and the quiet time of the link, then sets the intake up.
+  // Waits out reset and the link's RESTART handshake, then sets the intake
+  // up. STATUS is read whenever the APB is free from then on.
   task start(int window = 3, int timeout = 3840, int idle_close = 16, bit [7:0] chip_en = 8'hFF);
+    int unsigned value;
+    bit          slverr;
+    longint      limit;
     env.wait_until(env.reset_to + 16);
+    limit = env.cycle + 40000;
+    do begin
+      env.read(MC_ADDR_STATUS, value, slverr);
+      if (!value[1]) env.wait_cycles(64);
+    end while (!value[1] && env.cycle < limit);
+    if (!value[1]) env.fail("STATUS.LINK_UP still low 40,000 cycles after reset");
     env.configure(window, timeout, idle_close);
     env.enable(chip_en);
+    env.status_poll = 1'b1;
   endtask
 
   task manual_chips(int spacing = 4);
@@ -192,9 +203,8 @@ class dmp_mc_tests;
     longint stop;
     stop = env.cycle + cycles;
     while (env.cycle < stop) begin
-      if (reads_running && !env.apb.busy()) void'(env.apb.post(1'b0, MC_ADDR_STATUS, 0));
-      else if (access_pm > 0 && !env.apb.busy() && rng.chance(access_pm)) random_access(clear_pm);
-      env.wait_cycles(reads_running ? 1 : 16);
+      if (access_pm > 0 && env.apb.queue.size() == 0 && rng.chance(access_pm)) random_access(clear_pm);
+      env.wait_cycles(16);
     end
   endtask
 
@@ -309,15 +319,16 @@ class dmp_mc_tests;
   // Every case of the trigger-ID table
   // ---------------------------------------------------------------------------
   // The merge waits on chip 3 for the first trigger while the other chips
-  // fill their queues: chip 1 with stale fragments behind a drop entry of an
-  // ID not queued, chip 2 with fragments of queued triggers behind drop
-  // entries of queued triggers.
+  // queue fragments: chip 1 a fragment of the second trigger and stale ones
+  // behind it, chip 2 fragments of queued triggers up to a full queue and
+  // drop entries behind them.
   task id_cases_test();
+    longint deadline;
     start(1, 20000, 16, 8'h0F);
     manual_chips();
     send_triggers(0, 18);
 
-    for (int k = 0; k < 18; k++) fragment(0, k, 1, 2);
+    for (int k = 0; k < 14; k++) fragment(0, k, 1, 2);
     fragment(1, 1, 1, 2);
     for (int s = 0; s < 16; s++) fragment(1, 100 + s, 1, 1);
     for (int k = 1; k < 18; k++) fragment(2, k, 1, 2);
@@ -327,8 +338,9 @@ class dmp_mc_tests;
     for (int k = 0; k < 18; k++) fragment(3, k, 1, 3);
     wait_chips_idle();
 
-    // chip 1 waits at the second event behind its stale fragments
+    // chip 1 waits at the third event behind its stale fragments
     wait_built(2);
+    for (int k = 14; k < 18; k++) fragment(0, k, 1, 2);
     for (int k = 2; k < 18; k++) fragment(1, k, 1, 1);
     wait_chips_idle();
     wait_queue_empty();
@@ -341,13 +353,22 @@ class dmp_mc_tests;
     env.chips[0].lock_until = env.cycle + 1;
     env.wait_cycles(100);
 
-    // deadline passed: LATE, and the late fragment is stale for the next
+    // Deadline passed: LATE. The chip's fragment, dropped at a full buffer,
+    // closes in the cycle after the LATE decision, so its drop entry is
+    // written while the trigger is still queued and found not queued by the
+    // next event.
     env.write_ok(MC_ADDR_TIMEOUT, 1500);
+    env.chips[0].idle_fill = 1'b0;
     send_triggers(19, 1);
+    deadline = env.model.events[env.model.events.size()-1].deadline;
     for (int c = 1; c < 4; c++) fragment(c, 19, 1, 2);
+    fragment(0, 19, 1, 300);
+    wait_chips_idle(0);
+    if (env.cycle >= deadline) env.fail("the dropped fragment did not arrive before the deadline");
+    env.chips[0].word_at(deadline + 1, chip_header_word(HDR_TIMEOUT, 300, 19, 0), 1'b1);
+    env.wait_until(deadline + 20);
+    env.chips[0].idle_fill = 1'b1;
     wait_queue_empty();
-    fragment(0, 19, 1, 2);
-    wait_chips_idle();
     send_triggers(20, 1);
     for (int c = 0; c < 4; c++) fragment(c, 20, 1, 2);
     wait_chips_idle();
@@ -456,20 +477,23 @@ class dmp_mc_tests;
   // ---------------------------------------------------------------------------
   // Full trigger queue
   // ---------------------------------------------------------------------------
+  // The chips' readouts, held while the queue fills, are spaced so that
+  // their own descriptor queues never fill.
   task trig_full_test();
     start(1, 32767, 16, 8'h03);
     foreach (env.chips[c]) begin
       env.chips[c].active       = 1'b1;
       env.chips[c].hold         = 1'b1;
-      env.chips[c].spacing      = 4;
+      env.chips[c].spacing      = 16;
       env.chips[c].records_mean = 1.0;
       env.chips[c].latency_min  = 8;
       env.chips[c].latency_max  = 16;
     end
 
-    // 64 accepted, the rest lost, and a queued ID
-    send_triggers(0, 70, 30);
+    // a queued ID lost, then 64 accepted and the rest lost
+    send_triggers(0, 30, 30);
     send_triggers(5, 1);
+    send_triggers(30, 40, 30);
 
     // triggers while ENABLE is low are not counted
     env.write_ok(MC_ADDR_CTRL, 'h0000_0300);
@@ -499,12 +523,9 @@ class dmp_mc_tests;
     env.trig.sync_reads = 1'b1;
     env.trig.start(env.cycle);
     run_traffic(40_000);
-    outage        = 150_000;
-    reads_running = 1'b1;
+    outage = 150_000;
     env.uplink.hold_ready(env.cycle + 1, outage);
-    run_traffic(outage + 120_000);
-    reads_running = 1'b0;
-    run_traffic(40_000);
+    run_traffic(outage + 160_000);
     if (env.model.lost_full + env.model.lost_duplicate <= 128)
       env.fail($sformatf("the outage lost %0d triggers here, more than 128 wanted",
                          env.model.lost_full + env.model.lost_duplicate));
@@ -590,9 +611,12 @@ class dmp_mc_tests;
     // the write answered in the start cycle is not seen, the one before is
     env.trig.stop();
     wait_queue_empty();
+    env.status_poll = 1'b0;
+    while (env.apb.busy()) env.wait_cycles(1);
     exact_chip_en(8'h7F, 1);
     exact_chip_en(8'hFF, 0);
     exact_chip_en(8'hFE, 1);
+    env.status_poll = 1'b1;
     env.trig.start(env.cycle);
     run_traffic(10_000);
   endtask
@@ -632,6 +656,8 @@ class dmp_mc_tests;
     wait_queue_empty();
 
     // a write answered in the cycle a fragment opens is not seen by it
+    env.status_poll = 1'b0;
+    while (env.apb.busy()) env.wait_cycles(1);
     manual_chips(12);
     exact_window(1, 1, 0);
     exact_window(3, 0, 1);
@@ -671,6 +697,8 @@ class dmp_mc_tests;
 
     for (int round = 0; round < 2; round++) begin
       longint from;
+      env.status_poll = 1'b0;
+      while (env.apb.busy()) env.wait_cycles(1);
       from  = env.cycle + rng.range(10, 500);
       first = from + 20;
       env.schedule_reset(from, 20);
@@ -710,11 +738,13 @@ class dmp_mc_tests;
   // ---------------------------------------------------------------------------
   // Random runs and the trigger-ID target
   // ---------------------------------------------------------------------------
+  // A late chip holds the merge until the deadline, so the deadline is kept
+  // short enough that the other chips' buffers do not fill meanwhile.
   task random_test(longint cycles);
-    start();
+    start(3, 2000);
     rated_chips();
     error_mix(int'(rng.range(1, 3)));
-    foreach (env.chips[c]) env.chips[c].records_mean = 3.0 + real'(rng.range(0, 60)) / 10.0;
+    foreach (env.chips[c]) env.chips[c].records_mean = 3.0 + real'(rng.range(0, 40)) / 10.0;
     env.uplink.set_ready_pm(int'(rng.range(600, 1000)));
     env.trig.start(env.cycle);
     run_traffic(cycles, 100, 200);
