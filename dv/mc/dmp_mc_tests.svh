@@ -616,6 +616,29 @@ class dmp_mc_tests;
     exact_chip_en(8'h7F, 1);
     exact_chip_en(8'hFF, 0);
     exact_chip_en(8'hFE, 1);
+
+    // A chip left out of an event loses a stale fragment in its queue to the
+    // flush, so its next block carries no STALE.
+    env.trig.stop();
+    wait_chips_idle();
+    wait_queue_empty();
+    manual_chips(12);
+    fragment(7, 250, 3, 2);
+    env.chips[7].push_idles(20);
+    wait_chips_idle();
+    env.write_ok(MC_ADDR_CTRL, 'h0000_7F01);
+    send_triggers(env.trig.next_id, 1);
+    for (int c = 0; c < 7; c++) fragment(c, env.trig.next_id, 3, 2);
+    wait_chips_idle();
+    wait_queue_empty();
+    env.write_ok(MC_ADDR_CTRL, 'h0000_FF01);
+    send_triggers(env.trig.next_id + 1, 1);
+    for (int c = 0; c < 8; c++) fragment(c, env.trig.next_id + 1, 3, 2);
+    wait_chips_idle();
+    wait_queue_empty();
+    env.trig.next_id = (env.trig.next_id + 2) % 256;
+
+    rated_chips();
     env.status_poll = 1'b1;
     env.trig.start(env.cycle);
     run_traffic(10_000);
