@@ -238,3 +238,45 @@ their covering tests are listed below.
      - A counter read under traffic, set up in cycle 67 and answered in cycle 71, returned 21 where the datasheet's wording (sampled in the second access cycle) gave 22: the record of the second access cycle was not in the value.
      - The design holds the value of the second access cycle, which counts the events up to the first. The datasheet now states that cycle, and the testbench checks every read under traffic against it.
      - cf_counter_reads
+
+6. Findings of the Concentrator Review
+======================================
+
+The plan of the module data concentrator was reviewed the same way before
+its design, against the requirements and the EOC's output stream and modes.
+The findings and their covering tests and model runs are listed below.
+
+.. list-table:: Concentrator review
+   :header-rows: 1
+   :widths: 5 8 30 30 27
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covering test
+   * - MC1
+     - high
+     - (a) One event of 201 words as frames 0 (RESTART) to 6, fewer than ACK_INTERVAL frames, then no traffic: the timeout sends frame 0 with RESTART again, the receiver takes it in any state and delivers the event twice, and a duplicate tail without RESTART had no defined answer, so a quiet receiver drove LINK_FAIL on a healthy link. (b) Reset with old frames 4 and 5 in flight: their ACK(5) released new frames 0 to 5, the NAK of a corrupted new frame 4 was ignored, and the link rewound to 6 for ever.
+     - After reset the sender is quiet for RESTART_QUIET, longer than the round trip of a RESTART, then sends a payload-less RESTART until a RESTART acknowledgement of its own type arrives, ignoring every other return word, and data starts at SEQ 1. The receiver delivers nothing on RESTART, answers a frame behind the expected SEQ with ACK(expected - 1) and sends an ACK after ACK_DELAY without frames. The message model keeps both channels' contents across a reset.
+     - make model (uplink_messages with a sender reset and stale words in both channels, uplink_pipeline), mc_link_duplicate_tail, mc_link_reset_in_flight, mc_link_lost_restart, mc_link_stale_restart, mc_link_pending_ack, mc_link_top_dup_tail, mc_link_top_reset_inflight, mc_link_top_lost_restart, mc_link_top_lost_restart_ack, mc_link_top_stale_restart_ack
+   * - MC2
+     - high
+     - Chip buffer full during a replay stall: the WIN_IDX 0 header and 5 records of a fragment were dropped and the rest stored. Crossing 0 had no header to carry its count, so the merge either overwrote a record's PATTERN with the count or filed the records under crossing 1's BCID. A fragment dropped at a full descriptor queue left no trace, so its event said MISSING or LATE.
+     - A fragment that meets a full buffer or descriptor queue is dropped whole, the write position back at its start, and leaves a drop entry that gives its event TRUNCATED. A drop whose trigger is no longer queued leaves no entry, so that a run of drops in an uplink outage keeps the flag of the queued ones. Records past 255 in a crossing are dropped with the count kept exact.
+     - mc_rx_limits (buffer full mid-crossing and at a header, descriptor queue full), mc_rx_random_s1 to _s3, mc_merge_cases_s1 and _s2 (drop entries of the head and of a later trigger), mc_buffer_full (full chip buffer and descriptor queue, mid-crossing and at a header, TRUNCATED in the event of the dropped fragment)
+   * - MC3
+     - medium
+     - Chip 5 sends H2(42, WIN 0), 7 records, H3(42) after an eviction: the type-3 header made a second fragment 42, event 42 lost the CHIP_TIMEOUT flag and event 43 counted a false stale fragment. A type-3 block (BCID of S, 400 crossings after the window) as the first block became the BCID reference and flagged the seven correct chips.
+     - A type-3 header with the open fragment's ID ends it with CHIP_TIMEOUT. The BCID reference is the window start (BCID minus WIN_IDX) of the first block with type-2 headers.
+     - mc_rx_headers (every row of the header table), mc_merge_bcid, mc_type3 (a partial readout ended by a type-3 header, a type-3 block first in an event with type-2 blocks behind it)
+   * - MC4
+     - high
+     - Uplink down for 200 us at 1 MHz: triggers T+64 to T+199 were lost here. While the head drained at T+40, fragment T+201 gave (201 - 40) mod 256 = 161, read as behind, and was discarded as stale, so every trigger accepted during the drain left with eight LATE blocks although every chip had delivered.
+     - Fragments are classified by a 256-bit map of queued IDs: equal to the head matches, queued but not the head means the chip missed the head, not queued is stale. A trigger whose ID is already queued is lost and counted. The remaining aliasing limit (a fragment kept through more than 192 triggers lost here) is stated in the datasheet.
+     - mc_merge_outage (561 triggers lost here), mc_merge_outage_deep (666), mc_outage (an uplink outage that loses more than 128 triggers here, every later event checked against the model)
+   * - MC5
+     - medium
+     - Descriptors of about 69 bits (ID, BCID, four record counts, length, flags) in queues of 16 for 8 chips are about 8.8 k flops and 26 k cells, taking the block past the whole-block layout limit of 40,000 cells.
+     - Record counts are written into the stored crossing headers and the chip header's contents into a reserved word at the fragment's start, so a descriptor holds only the ID, the length and a drop bit (18 bits). Synthesis gives 49,402 cells all the same, mostly in the eight receivers (about 2,200 cells each) and the registers (10,132), so the block is past the limit and its layout goes unit by unit.
+     - make synth (run mc), the README's known-issues list
