@@ -778,3 +778,205 @@ failed the unknown-value check on every edge after reset.
 
 The run covers one seed and the reset at the start of the test. A reset
 under traffic (cf_reset) is not run at gate level.
+
+8. Module Data Concentrator
+===========================
+
+8.1 Testbench
+-------------
+
+The concentrator's top-level testbench (``tb_concentrator`` in ``dv/mc``)
+instantiates ``dmp_concentrator`` with eight chips. Like the others it is
+written in plain classes, runs in both simulators and draws every random
+value from its own generator seeded by ``+seed``. Expected values come from
+one transaction-level reference model, written from the concentrator
+datasheet, which sees only the ports: the chip words, triggers and register
+accesses of each cycle, and the frames on the uplink. The components are
+listed below.
+
+.. table:: Concentrator testbench components
+
+   ================ ============================================================
+   Component        Function
+   ================ ============================================================
+   chip source      one per link, an EOC in triggered mode: a readout starts
+                    24 to 120 cycles after its trigger and after the readout
+                    before it, one word every 12 cycles (40 M words/s) and
+                    idle words when nothing is ready; three crossings of
+                    Poisson records (mean 7, so 24 M words/s at 1 MHz
+                    triggers), lone type-3 headers and type-3 headers ending a
+                    partial readout, FORMAT and shifted-BCID readouts, stream
+                    headers with records, triggers lost at the chip, late
+                    readouts, decode errors, loss of lock, and a rate-error
+                    injector that adds a word inside the four-cycle spacing
+   trigger source   Poisson triggers at 1 MHz with counting IDs, duplicates
+                    of a queued ID, and triggers in chosen cycles
+   APB model        reads and writes with an exact setup cycle, and STATUS
+                    read whenever the bus is free in most tests
+   uplink monitor   reads new data frames on ``o_data`` in SEQ order
+   DAQ end          the serializer sink, channel and DAQ receiver of the
+                    uplink tests, which deliver the payload of good in-order
+                    frames; ``+daq=plain`` swaps in an ideal link
+   reference model  receivers, chip buffers, descriptor queues, trigger queue,
+                    merge and counters, predicting every event, block, flag
+                    and counter
+   scoreboard       parses the delivered payload into events by their counts
+                    and compares each one, in trigger order and exactly once,
+                    with the model
+   ================ ============================================================
+
+8.2 Reference model
+-------------------
+
+The datasheet fixes the latencies of the receivers and the merge, but not
+when an event is built, so the start of the next event, its CHIP_EN sample
+and the cycles in which descriptors leave their queues and words leave the
+chip buffers are open at the ports. The model bounds each of them. An event
+is built no earlier than three cycles after its last decision and no later
+than the first offer of the frame that holds its last payload word, and a
+STATUS read fixes the number of events built by the first cycle of its
+access phase. The model takes a descriptor to leave its queue in the cycle
+in which the merge decides on it, and the words of a fragment taken as a
+block to be freed as they are read, between the offer of the event header
+and the build.
+
+An outcome that is the same over the open cycles is predicted exactly. One
+that is not (a fragment closing near a deadline, a first header meeting a
+queue of 15 entries while an event is being built, a drop entry written
+while its trigger may be leaving the queue) is undecided. The model then
+keeps the chip's state once for each outcome, and drops a state when later
+bounds refute it, when a counter read disagrees with it, or when the
+scoreboard finds that the design delivered another outcome. Undecided cases
+are counted in every run's summary, and more than 32 states for one chip
+fail the test.
+
+The tests keep clear of the open cycles where the outcome would change
+what follows for every chip. A trigger whose acceptance is open waits, or
+is sent in the second access cycle of a STATUS read, whose TRIG_LEVEL then
+decides it. CHIP_EN is written only while no event can start, except in the
+cases that set the start cycle exactly. A test that meets an open trigger
+or CHIP_EN sample fails.
+
+Counters are read under traffic and checked against the counts the model
+allows for the events up to the first cycle of the access phase. At the end
+of every test the block is drained, every counter must equal the model's
+count exactly, STATUS.TRIG_LEVEL must read 0, and every accepted trigger must
+have its event.
+
+8.3 Tests
+---------
+
+The tests are listed below. Each runs in the simulator of record and in
+Verilator, except the long lossless target, which runs in the simulator of
+record only. The uplink tests of the same testbench (``mc_link_top_*`` and
+``mc_retry_*``) are described with the link.
+
+.. table:: Concentrator intake and event tests
+
+   ===================== ==========================================================
+   Test                  Stimulus
+   ===================== ==========================================================
+   mc_registers          reset values, refused values of every field, unmapped and
+                         misaligned addresses, values at the ends of each range,
+                         writes to ID and STATUS and counter clears, then a run
+   mc_id_cases           every case of the trigger-ID table: one chip holds the
+                         merge while the others queue a fragment of a later
+                         trigger, stale fragments, and fragments up to a full
+                         descriptor queue with drop entries behind them; then
+                         LINK, LATE, and a drop entry written after its event's
+                         LATE decision and found not queued by the next event
+   mc_idle_close         IDLE_CLOSE 16, 3 and 1: a run at the limit and a run one
+                         short with the chip silent after it, a record after a
+                         short run, and a fragment without its last header
+   mc_buffer_full        one chip holds the merge while another fills its buffer:
+                         a drop in mid-crossing, a fill of exactly 256 words, a
+                         drop at a first header and at a later crossing header,
+                         and crossings of 300, 254 and 253 records
+   mc_trig_full          64 triggers behind a held merge, triggers lost on a
+                         queued ID and at the full queue, a trigger while ENABLE
+                         is low, then TRIG_LOST on the next accepted trigger
+   mc_outage             the uplink held not ready for 150,000 cycles under
+                         traffic, so that more than 128 triggers are lost here,
+                         then every later event
+   mc_type3              a readout cut short by a type-3 header, a lone type-3
+                         block first with type-2 blocks behind it, a partial
+                         readout first as the BCID reference, a shifted chip, and
+                         type-3 headers of another ID and with no fragment open
+   mc_chip_en            CHIP_EN changed under traffic, written in the cycle an
+                         event starts and in the cycle before, and a chip left
+                         out of an event with a stale fragment in its queue
+   mc_window             WINDOW changed under traffic after the chips' own, and
+                         written in the cycle a fragment opens and in the cycle
+                         before
+   mc_reset              reset in mid-event under traffic, then an APB access, a
+                         trigger, a chip word and a return word in the first
+                         cycle after reset, and an access set up in the last
+                         reset cycle
+   mc_errors             decode and rate errors, stream headers, loss of lock and
+                         FORMAT readouts at high rates
+   mc_random_s1 to _s3   rated traffic with every error kind, late chips, triggers
+                         lost here and at the chips, counter and STATUS reads and
+                         counter clears
+   mc_lossless_short     the lossless target's stimulus over 20,000 records
+   ===================== ==========================================================
+
+8.4 Targets
+-----------
+
+The target tests print ``TARGET name: figure (limit) MET`` or ``MISSED``, and
+a miss fails the test. The results of seed 1 are listed below, from
+``make test ONLY='^mc_target_'`` in the simulator of record.
+
+.. table:: Concentrator targets
+
+   =================== ==================== =====================================
+   Target              Test                 Result
+   =================== ==================== =====================================
+   Trigger-ID checking mc_target_trigger_id 0 errors over 810 events and 6,480
+                                            blocks, with every error kind of
+                                            mc_random; 744 counter reads, 739
+                                            of them exact
+   Lossless            mc_target_lossless   0 errors over 5,973 events and
+                                            1,003,190 records, no chip buffer
+                                            overflow; 45 of 43,397 frames
+                                            corrupted, 8 of 5,882 return words
+                                            lost, round trip 1,000 cycles,
+                                            uplink ready on two thirds of cycles
+   =================== ==================== =====================================
+
+8.5 Cover Points
+----------------
+
+The concentrator's runs print the cover points below as ``cover:`` lines,
+counted by the environment and the model.
+
+.. table:: Concentrator cover points
+
+   ====================== ===================================================== ==============
+   Cover point            Counted when                                          Test
+   ====================== ===================================================== ==============
+   mc_id_stale            a stale fragment is discarded                         mc_id_cases
+   mc_id_drop_discard     a drop entry not queued is discarded                  mc_id_cases
+   mc_id_match            a fragment becomes a block                            every test
+   mc_id_missing          a block is flagged MISSING                            mc_id_cases
+   mc_id_drop_leaves      a drop entry of the event's trigger gives TRUNCATED   mc_id_cases
+   mc_id_drop_stays       a drop entry of a later trigger gives TRUNCATED       mc_id_cases
+   mc_id_link             a block is flagged LINK for a chip without lock       mc_id_cases
+   mc_id_late             a block is flagged LATE                               mc_id_cases
+   mc_id_wait             the merge waits for a chip before deciding            mc_id_cases
+   mc_flag_stale          a delivered block carries STALE                       mc_id_cases
+   mc_flag_missing        a delivered block carries MISSING                     mc_id_cases
+   mc_flag_late           a delivered block carries LATE                        mc_id_cases
+   mc_flag_link           a delivered block carries LINK                        mc_id_cases
+   mc_flag_truncated      a delivered block carries TRUNCATED                   mc_buffer_full
+   mc_flag_bcid           a delivered block carries BCID                        mc_type3
+   mc_flag_format         a delivered block carries FORMAT                      mc_errors
+   mc_flag_corrupt        a delivered block carries CORRUPT                     mc_errors
+   mc_flag_chip_timeout   a delivered block carries CHIP_TIMEOUT                mc_type3
+   mc_trig_lost           a delivered event carries TRIG_LOST                   mc_trig_full
+   mc_buffer_full         a fragment is dropped at a full chip buffer           mc_buffer_full
+   mc_desc_queue_full     a fragment is dropped at a full descriptor queue      mc_id_cases
+   mc_trig_queue_full     a trigger is lost at a full trigger queue             mc_trig_full
+   mc_trig_duplicate      a trigger is lost on a queued ID                      mc_trig_full
+   mc_chip_flush          a chip left out of an event loses queued entries      mc_chip_en
+   ====================== ===================================================== ==============
