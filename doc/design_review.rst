@@ -264,7 +264,7 @@ The findings and their covering tests and model runs are listed below.
      - high
      - Chip buffer full during a replay stall: the WIN_IDX 0 header and 5 records of a fragment were dropped and the rest stored. Crossing 0 had no header to carry its count, so the merge either overwrote a record's PATTERN with the count or filed the records under crossing 1's BCID. A fragment dropped at a full descriptor queue left no trace, so its event said MISSING or LATE.
      - A fragment that meets a full buffer or descriptor queue is dropped whole, the write position back at its start, and leaves a drop entry that gives its event TRUNCATED. A drop whose trigger is no longer queued leaves no entry, so that a run of drops in an uplink outage keeps the flag of the queued ones. Records past 255 in a crossing are dropped with the count kept exact.
-     - mc_rx_limits (buffer full mid-crossing and at a header, descriptor queue full), mc_rx_random_s1 to _s3, mc_merge_cases_s1 and _s2 (drop entries of the head and of a later trigger), mc_buffer_full (full chip buffer and descriptor queue, mid-crossing and at a header, TRUNCATED in the event of the dropped fragment)
+     - mc_rx_limits (buffer full mid-crossing and at a header, descriptor queue full), mc_rx_random_s1 to _s3, mc_merge_cases_s1 and _s2 (drop entries of the head and of a later trigger), mc_buffer_full (full chip buffer mid-crossing and at a header, TRUNCATED in the event of the dropped fragment), mc_id_cases (full descriptor queue, which is checked at a first header only)
    * - MC3
      - medium
      - Chip 5 sends H2(42, WIN 0), 7 records, H3(42) after an eviction: the type-3 header made a second fragment 42, event 42 lost the CHIP_TIMEOUT flag and event 43 counted a false stale fragment. A type-3 block (BCID of S, 400 crossings after the window) as the first block became the BCID reference and flagged the seven correct chips.
