@@ -647,7 +647,7 @@ The directed tests of these cases are listed below.
 A fragment's descriptor is visible to the merge at most 4 cycles after the
 cycle in which the word or condition that closes it is seen at the chip port
 (the next header, the last idle word of IDLE_CLOSE, the type-3 header, or
-``i_chip_locked`` low). The other latencies of the block are given below.
+``i_chip_locked`` low). The latency of the uplink is given in section 6.3.
 
 The latencies of a chip's receiver and buffer are listed below. A cycle
 counts from the cycle in which the word or condition is at the chip port,
