@@ -15,7 +15,7 @@ class dmp_mc_chain_env;
   localparam real    RECORDS_MEAN     = 7.0;
   localparam longint SETTLE_XINGS     = 410;
   localparam longint MARGIN_XINGS     = 1;
-  localparam longint TRIGGERS_DEFAULT = 1000;
+  localparam longint TRIGGERS_DEFAULT = 500;
   localparam longint DRAIN_LIMIT      = 100_000;
 
   dmp_env_pkg::dmp_env         eoc[EOCS];

@@ -222,8 +222,12 @@ class dmp_mc_chain_monitor;
     $display("link %0d: %0.1f records a readout, longest readout %0d cycles, longest from a trigger to its last word %0d cycles",
              link, readouts > 0 ? real'(records) / readouts : 0.0, longest_readout, longest_delay);
     $display("link %0d: idle runs inside readouts by length %s, %0d idle words inside in all", link, runs, idles_inside);
-    $display("link %0d: longest idle run inside a readout %0d words (trigger %0d, cycle %0d), in a last crossing %0d, IDLE_CLOSE %0d",
-             link, longest_run, longest_run_id, longest_run_cycle, longest_last_crossing, idle_close);
+    if (longest_run_cycle < 0)
+      $display("link %0d: longest idle run inside a readout 0 words, no idle word inside a readout, IDLE_CLOSE %0d",
+               link, idle_close);
+    else
+      $display("link %0d: longest idle run inside a readout %0d words (trigger %0d, cycle %0d), in a last crossing %0d, IDLE_CLOSE %0d",
+               link, longest_run, longest_run_id, longest_run_cycle, longest_last_crossing, idle_close);
     if (stream_headers > 0 || other_words > 0 || unmatched_readouts > 0)
       $display("link %0d: %0d type-1 headers, %0d words outside a readout or out of order, %0d readouts of no trigger",
                link, stream_headers, other_words, unmatched_readouts);
