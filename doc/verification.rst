@@ -980,3 +980,87 @@ counted by the environment and the model.
    mc_trig_duplicate      a trigger is lost on a queued ID                      mc_trig_full
    mc_chip_flush          a chip left out of an event loses queued entries      mc_chip_en
    ====================== ===================================================== ==============
+
+8.6 Chained Test
+----------------
+
+The chained testbench (``tb_mc_chain`` in ``dv/mc_chain``) connects two EOC
+large builds to chips 0 and 1 of the concentrator, built with eight chips.
+Chips 2 to 7 are driven by the chip sources of section 8.1. The EOC's matrix,
+sampler, APB model, reference model and scoreboard, and the concentrator's
+trigger source, chip sources, DAQ end, reference model and scoreboard, are
+used unchanged.
+
+Each EOC output reaches its chip port through a model of a 1.28 Gb/s link, a
+serializer and deserializer pair. It takes one word every 12 cycles, idle
+words included, holds the EOC's ``i_ready`` low in the other cycles, and
+presents the word at the chip port 64 cycles later with ``i_chip_locked``
+high and ``i_chip_error`` low. The two links take their words five cycles
+apart.
+
+Both EOCs run in triggered mode with LATENCY 400 and WINDOW 3. Their BC_RST
+writes are set up in the same cycle on idle buses, so both are answered in
+one cycle and the chips count the same crossings. The matrices are hit at
+70 M words/s a sector, or 7 records a crossing, which loads each link with
+about 24 M words/s. Triggers are Poisson at 1 MHz with counting IDs, and each
+one reaches both EOCs, the concentrator and the chip sources in the same
+cycle. The chip sources send Poisson records with a mean of 7 a crossing and
+take the BCID that the EOCs count. The DAQ end is the default one, ready on
+two thirds of cycles, with a round trip of 1,000 cycles and no errors.
+
+The checks are listed below. Before the run, the idle-run count is checked
+against a hand-worked stream.
+
+.. table:: Chained test checks
+
+   ============== ===============================================================
+   Check          Rule
+   ============== ===============================================================
+   EOC output     each EOC's output against its own reference model
+   chip ports     every word at chip ports 0 and 1 is the EOC's, in order
+   events         every delivered event against the concentrator's reference
+                  model, which observes the chip ports, and one event for each
+                  trigger
+   EOC format     chips 0 and 1 count no FORMAT, DECODE, RATE, RESYNC or
+                  PROTOCOL, and FRAGMENTS equals the readouts and lone type-3
+                  headers that the EOC sent
+   BCID           no block is flagged BCID
+   idle runs      idle words inside a readout, from a trigger's first type-2
+                  header to its last record or header, are counted at each chip
+                  port, and a run of IDLE_CLOSE (16) fails the test
+   ============== ===============================================================
+
+The tests are listed below. The short one runs in both simulators. The long
+one runs in the simulator of record only, and hits the matrices only in the
+crossings that a trigger reads and one crossing on either side, which bounds
+the memory of the EOC's reference model.
+
+.. table:: Chained tests
+
+   ================== ==========================================================
+   Test               Stimulus
+   ================== ==========================================================
+   mc_chained_short   500 triggers, matrix traffic in every crossing
+   mc_target_chained  10,000 triggers, matrix traffic in the crossings read
+   ================== ==========================================================
+
+The results of seed 1 in the simulator of record are listed below, from
+``make test ONLY='^mc_(chained_short|target_chained)$'``. They give the
+records checked at the DAQ end, the load of links 0 and 1 in M words/s, the
+longest idle run inside a readout in words, and the delay, the longest time
+in cycles from a trigger to the last word of its readout at the chip port,
+which the default EVENT_TIMEOUT of 3,840 cycles must cover.
+
+.. table:: Chained test results
+
+   ================== ====== ========= ========== ======== =====
+   Test               Events Records   Link load  Idle run Delay
+   ================== ====== ========= ========== ======== =====
+   mc_chained_short   500    83,971    23.5, 23.7 0        2,700
+   mc_target_chained  10,000 1,680,657 23.8, 24.0 0        2,925
+   ================== ====== ========= ========== ======== =====
+
+The EOC sent no idle word inside any readout, so the IDLE_CLOSE rule holds
+with its whole margin of 16 words at this link rate. Both EOCs' scoreboards
+found no error, and no block of chips 0 and 1 was STALE, MISSING, LATE or
+TRUNCATED. Verilator gives the same figures for mc_chained_short.
