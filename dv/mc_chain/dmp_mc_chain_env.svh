@@ -320,6 +320,7 @@ class dmp_mc_chain_env;
   function void chain_checks();
     longint longest;
     real    span_us;
+    string  verdict;
 
     if (triggers_sent != triggers_wanted)
       fail($sformatf("%0d triggers sent, %0d wanted", triggers_sent, triggers_wanted));
@@ -359,7 +360,9 @@ class dmp_mc_chain_env;
                span_us > 0.0 ? real'(links[k].records + links[k].headers) / span_us : 0.0);
     $display("chain: %0d triggers over %0.1f us, %0d events, %0d blocks, %0d records checked at the DAQ end",
              triggers_sent, span_us, mc.sb.events_checked, mc.sb.blocks_checked, mc.sb.records_checked);
+    if (longest < IDLE_CLOSE) verdict = "below";
+    else verdict = "REACHED";
     $display("chain: longest idle run inside a readout %0d words (link 0 %0d, link 1 %0d), IDLE_CLOSE %0d %s",
-             longest, links[0].longest_run, links[1].longest_run, IDLE_CLOSE, longest < IDLE_CLOSE ? "below" : "REACHED");
+             longest, links[0].longest_run, links[1].longest_run, IDLE_CLOSE, verdict);
   endfunction
 endclass

@@ -215,8 +215,12 @@ class dmp_mc_chain_monitor;
   function void report();
     string runs;
     runs = "";
-    for (int b = 1; b < RUN_BINS; b++)
-      runs = {runs, $sformatf("%s%0d%s: %0d", b == 1 ? "" : ", ", b, b == RUN_BINS - 1 ? "+" : "", run_count[b])};
+    for (int b = 1; b < RUN_BINS; b++) begin
+      string length;
+      length = (b == RUN_BINS - 1) ? $sformatf("%0d+", b) : $sformatf("%0d", b);
+      if (b > 1) runs = {runs, ", "};
+      runs = {runs, length, $sformatf(": %0d", run_count[b])};
+    end
     $display("link %0d: %0d words (%0d records, %0d headers, %0d idle), %0d readouts, %0d ended by type 3, %0d lone type-3 headers",
              link, words_out, records, headers, idles, readouts, partial_readouts, lone_timeouts);
     $display("link %0d: %0.1f records a readout, longest readout %0d cycles, longest from a trigger to its last word %0d cycles",
