@@ -60,19 +60,16 @@ case $block in
     units=(edge_extractor deskew word_assembler asm_lost latency_buffer lb_request
            slot_store event_builder regfile timebase fifo ram_sp) ;;
   cluster_finder)
-    units=(cf_input cf_table cf_walk cf_encode cf_output cf_regfile)
-    if ((append == 0)); then
-      echo "error: the cluster finder's rows are added to the table (-a COUNT)" >&2
-      exit 1
-    fi ;;
+    units=(cf_input cf_table cf_walk cf_encode cf_output cf_regfile) ;;
   concentrator)
-    units=(mc_rx mc_chip_buffer mc_trigger mc_merge mc_framer mc_link mc_regfile)
-    if ((append == 0)); then
-      echo "error: the concentrator's rows are added to the table (-a COUNT)" >&2
-      exit 1
-    fi ;;
+    units=(mc_rx mc_chip_buffer mc_trigger mc_merge mc_framer mc_link mc_regfile) ;;
   *) echo "error: no block $block" >&2; exit 2 ;;
 esac
+
+if [[ $block != eoc ]] && ((append == 0)); then
+  echo "error: the rows of the $block block are added to the table (-a COUNT)" >&2
+  exit 1
+fi
 
 work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
