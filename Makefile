@@ -224,9 +224,9 @@ elab: filelists
 # -----------------------------------------------------------------------------
 # Each run lays out one unit of one build from the same config and SDC, as
 # name:top:build. Units without a build parameter are the same in both
-# builds and run once (build any). The cluster finder synthesizes past the
-# cell limit of one run, so it is laid out unit by unit too, with its table
-# and walk as one unit. A run fails on a missing report or a miss of any
+# builds and run once (build any). The cluster finder and the concentrator
+# synthesize past the cell limit of one run, so they are laid out unit by unit
+# too, the cluster finder with its table and walk as one unit. A run fails on a missing report or a miss of any
 # figure, and the summary prints every run. Not part of ci.
 PNR_DIR    := $(BUILD_DIR)/pnr
 PNR_CONFIG := syn/pnr/config.mk
@@ -251,7 +251,14 @@ PNR_TABLE  := regfile:dmp_regfile:large \
               cf_table_walk:dmp_cf_table_walk:cf_layout \
               cf_encode:dmp_cf_encode:cf \
               cf_output:dmp_cf_output:cf \
-              cf_regfile:dmp_cf_regfile:cf
+              cf_regfile:dmp_cf_regfile:cf \
+              mc_rx:dmp_mc_rx:mc \
+              mc_buffer:dmp_mc_chip_buffer:mc \
+              mc_trigger:dmp_mc_trigger:mc \
+              mc_merge:dmp_mc_merge:mc \
+              mc_framer:dmp_mc_framer:mc \
+              mc_link:dmp_mc_link:mc \
+              mc_regfile:dmp_mc_regfile:mc
 PNR_RUNS   ?= $(call table_runs,$(PNR_TABLE))
 
 pnr_top     = $(call table_field,$(PNR_TABLE),$(1),2)

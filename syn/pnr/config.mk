@@ -12,7 +12,8 @@ export SDC_FILE          = $(LAYOUT_DIR)dmp_layout.sdc
 # -----------------------------------------------------------------------------
 # Macros
 # -----------------------------------------------------------------------------
-MACROS                   = fakeram7_2048x39 fakeram7_128x64 fakeram_512x8
+MACROS                   = fakeram7_2048x39 fakeram7_128x64 fakeram_512x8 \
+                           fakeram7_256x32 fakeram7_256x256
 
 export ADDITIONAL_LEFS   = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS   = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
