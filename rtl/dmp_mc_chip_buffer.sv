@@ -4,17 +4,20 @@
 
 module dmp_mc_chip_buffer
   import dmp_mc_pkg::*;
-(
+#(
+  parameter  int DEPTH  = BUF_DEPTH,
+  localparam int ADDR_W = $clog2(DEPTH)
+) (
   input logic i_clk,
   input logic i_rst_n,
   input logic i_flush,
 
   // receiver writes and the end of the fragments handed to the merge
-  input  logic                     i_write,
-  input  buf_addr_t                i_write_addr,
-  input  word_t                    i_write_data,
-  input  logic      [BUF_ADDR_W:0] i_limit,
-  output logic      [BUF_ADDR_W:0] o_read_ptr,
+  input  logic               i_write,
+  input  logic  [ADDR_W-1:0] i_write_addr,
+  input  word_t              i_write_data,
+  input  logic  [  ADDR_W:0] i_limit,
+  output logic  [  ADDR_W:0] o_read_ptr,
 
   // merge reads, data in the cycle after the read is taken
   input  logic     i_read,
@@ -25,7 +28,8 @@ module dmp_mc_chip_buffer
   input  buf_len_t i_skip_length
 );
 
-  typedef logic [BUF_ADDR_W:0] ptr_t;
+  typedef logic [ADDR_W:0] ptr_t;
+  typedef logic [ADDR_W-1:0] addr_t;
 
   // ===========================================================================
   // Read pointer and skips
@@ -68,14 +72,14 @@ module dmp_mc_chip_buffer
   // ===========================================================================
   // The read is made in every cycle the port is free and a word is ready,
   // so that the merge's request does not reach the macro pins.
-  logic      ram_enable;
-  buf_addr_t ram_addr;
+  logic  ram_enable;
+  addr_t ram_addr;
 
   assign ram_enable = i_write || o_read_ready;
-  assign ram_addr   = i_write ? i_write_addr : read_ptr_r[BUF_ADDR_W-1:0];
+  assign ram_addr   = i_write ? i_write_addr : read_ptr_r[ADDR_W-1:0];
 
   dmp_ram_sp #(
-      .DEPTH(BUF_DEPTH),
+      .DEPTH(DEPTH),
       .WIDTH(WORD_W)
   ) u_ram (
       .i_clk  (i_clk),
@@ -91,10 +95,10 @@ module dmp_mc_chip_buffer
   // ===========================================================================
 `ifndef SYNTHESIS
   // end of the fragments whose writes have all been made
-  ptr_t      settled_r;
-  buf_addr_t write_offset;
+  ptr_t  settled_r;
+  addr_t write_offset;
 
-  assign write_offset = i_write_addr - read_ptr_r[BUF_ADDR_W-1:0];
+  assign write_offset = i_write_addr - read_ptr_r[ADDR_W-1:0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) settled_r <= '0;
@@ -103,7 +107,7 @@ module dmp_mc_chip_buffer
 
   a_limit_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ptr_t'(i_limit - read_ptr_r) <= ptr_t'(
-      BUF_DEPTH));
+      DEPTH));
 
   a_read_below_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) read_take |-> read_ptr_r != i_limit);

@@ -4,7 +4,11 @@
 
 module dmp_mc_framer
   import dmp_mc_pkg::*;
-(
+#(
+  parameter  int REPLAY_ROWS = REPLAY_DEPTH,
+  localparam int ROW_ADDR_W  = $clog2(REPLAY_ROWS),
+  localparam int SLOT_BITS   = ROW_ADDR_W - $clog2(ROWS_PER_SLOT)
+) (
   input logic      i_clk,
   input logic      i_rst_n,
   input link_cfg_t i_cfg,
@@ -20,11 +24,11 @@ module dmp_mc_framer
   input logic i_free_next,
 
   // rows and headers to the replay buffer
-  output logic                     o_row_write,
-  output logic [REPLAY_ADDR_W-1:0] o_row_addr,
-  output row_t                     o_row_data,
-  output logic                     o_commit,
-  output logic [  FRAME_LEN_W-1:0] o_commit_length
+  output logic                   o_row_write,
+  output logic [ ROW_ADDR_W-1:0] o_row_addr,
+  output row_t                   o_row_data,
+  output logic                   o_commit,
+  output logic [FRAME_LEN_W-1:0] o_commit_length
 );
 
   localparam int POS_W = $clog2(ROW_WORDS);
@@ -197,7 +201,7 @@ module dmp_mc_framer
                         i_cfg.restart_quiet};
 
   assign o_row_write = write_r;
-  assign o_row_addr = {i_seq[SLOT_W-1:0], write_row_r};
+  assign o_row_addr = {i_seq[SLOT_BITS-1:0], write_row_r};
   assign o_row_data = row_r;
   assign o_commit = (phase_r == F_COMMIT);
   assign o_commit_length = count_r;

@@ -4,20 +4,25 @@
 
 module dmp_mc_link
   import dmp_mc_pkg::*;
-(
+#(
+  parameter  int REPLAY_ROWS  = REPLAY_DEPTH,
+  localparam int REPLAY_SLOTS = REPLAY_ROWS / ROWS_PER_SLOT,
+  localparam int SLOT_BITS    = $clog2(REPLAY_SLOTS),
+  localparam int ROW_ADDR_W   = $clog2(REPLAY_ROWS)
+) (
   input logic      i_clk,
   input logic      i_rst_n,
   input link_cfg_t i_cfg,
 
   // rows and headers from the framer
-  input  logic                     i_row_write,
-  input  logic [REPLAY_ADDR_W-1:0] i_row_addr,
-  input  row_t                     i_row_data,
-  input  logic                     i_commit,
-  input  logic [  FRAME_LEN_W-1:0] i_commit_length,
-  output seq_t                     o_seq,
-  output logic                     o_free,
-  output logic                     o_free_next,
+  input  logic                   i_row_write,
+  input  logic [ ROW_ADDR_W-1:0] i_row_addr,
+  input  row_t                   i_row_data,
+  input  logic                   i_commit,
+  input  logic [FRAME_LEN_W-1:0] i_commit_length,
+  output seq_t                   o_seq,
+  output logic                   o_free,
+  output logic                   o_free_next,
 
   // uplink
   output logic  o_valid,
@@ -116,7 +121,7 @@ module dmp_mc_link
   logic                             skid_first_r;
   logic                             skid_last_r;
 
-  logic           [FRAME_LEN_W-1:0] length_r         [SLOTS];
+  logic           [FRAME_LEN_W-1:0] length_r         [REPLAY_SLOTS];
 
   assign unacked = hi_r - base_r;
 
@@ -325,13 +330,13 @@ module dmp_mc_link
   // A row is read when the row register will be empty after this cycle, and
   // lands in the next. The framer's writes take the port first. A frame is
   // committed to the wire when its first row is read.
-  logic                     row_empty_after;
-  logic                     can_commit;
-  logic                     issue;
-  logic                     commit;
-  logic [REPLAY_ADDR_W-1:0] read_addr;
-  logic [REPLAY_ADDR_W-1:0] ram_addr;
-  logic                     ram_ce;
+  logic                  row_empty_after;
+  logic                  can_commit;
+  logic                  issue;
+  logic                  commit;
+  logic [ROW_ADDR_W-1:0] read_addr;
+  logic [ROW_ADDR_W-1:0] ram_addr;
+  logic                  ram_ce;
 
   assign row_empty_after = load_r ? (push_landing && (load_words_r == WORDS_W'(1))) :
                                     ((row_count_r == '0) ||
@@ -341,14 +346,14 @@ module dmp_mc_link
                            ((send_r != hi_r) || (unacked < SEQ_W'(i_cfg.link_window)));
   assign issue = !i_row_write && row_empty_after && (rd_active_r || can_commit);
   assign commit = issue && !rd_active_r;
-  assign header_length = length_r[send_r[SLOT_W-1:0]];
-  assign read_addr       = commit ? {send_r[SLOT_W-1:0], ROW_INDEX_W'(0)} :
-                                    {rd_seq_r[SLOT_W-1:0], rd_row_r};
+  assign header_length = length_r[send_r[SLOT_BITS-1:0]];
+  assign read_addr       = commit ? {send_r[SLOT_BITS-1:0], ROW_INDEX_W'(0)} :
+                                    {rd_seq_r[SLOT_BITS-1:0], rd_row_r};
   assign ram_addr = i_row_write ? i_row_addr : read_addr;
   assign ram_ce = i_rst_n && (i_row_write || issue);
 
   dmp_ram_sp #(
-      .DEPTH(REPLAY_DEPTH),
+      .DEPTH(REPLAY_ROWS),
       .WIDTH(ROW_W)
   ) u_replay (
       .i_clk  (i_clk),
@@ -490,14 +495,14 @@ module dmp_mc_link
       free_r      <= 1'b1;
       free_next_r <= 1'b1;
     end else begin
-      free_r      <= (in_use < SEQ_W'(SLOTS));
-      free_next_r <= (in_use < SEQ_W'(SLOTS - 1));
+      free_r      <= (in_use < SEQ_W'(REPLAY_SLOTS));
+      free_next_r <= (in_use < SEQ_W'(REPLAY_SLOTS - 1));
     end
   end
 
   // slot lengths, not reset
   always_ff @(posedge i_clk) begin
-    if (i_commit) length_r[top_r[SLOT_W-1:0]] <= i_commit_length;
+    if (i_commit) length_r[top_r[SLOT_BITS-1:0]] <= i_commit_length;
   end
 
   assign o_seq               = top_r;
@@ -573,12 +578,12 @@ module dmp_mc_link
       commit && (send_r == hi_r) |-> (unacked < SEQ_W'(i_cfg.link_window)));
 
   a_window_max :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) unacked < SEQ_W'(SLOTS));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) unacked < SEQ_W'(REPLAY_SLOTS));
 
   a_pointers_ordered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ((send_r - base_r) <= unacked) && (unacked <= (top_r - base_r)) &&
-      ((top_r - base_r) <= SEQ_W'(SLOTS)));
+      ((top_r - base_r) <= SEQ_W'(REPLAY_SLOTS)));
 
   a_read_committed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) commit |-> (send_r != top_r));
@@ -587,17 +592,17 @@ module dmp_mc_link
   // unacknowledged or still read
   a_slot_write_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_row_write |-> (i_row_addr[REPLAY_ADDR_W-1-:SLOT_W] == top_r[SLOT_W-1:0]) &&
-                      ((top_r - base_r) < SEQ_W'(SLOTS)));
+      i_row_write |-> (i_row_addr[ROW_ADDR_W-1-:SLOT_BITS] == top_r[SLOT_BITS-1:0]) &&
+                      ((top_r - base_r) < SEQ_W'(REPLAY_SLOTS)));
 
   a_slot_write_not_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_row_write |-> !(rd_active_r && (rd_seq_r[SLOT_W-1:0] == top_r[SLOT_W-1:0])));
+      i_row_write |-> !(rd_active_r && (rd_seq_r[SLOT_BITS-1:0] == top_r[SLOT_BITS-1:0])));
 
   a_header_after_rows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_commit |-> ((top_r - base_r) < SEQ_W'(SLOTS)) &&
-                   !(rd_active_r && (rd_seq_r[SLOT_W-1:0] == top_r[SLOT_W-1:0])));
+      i_commit |-> ((top_r - base_r) < SEQ_W'(REPLAY_SLOTS)) &&
+                   !(rd_active_r && (rd_seq_r[SLOT_BITS-1:0] == top_r[SLOT_BITS-1:0])));
 
   a_row_free_on_load :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load_r |-> (row_count_r == '0));

@@ -4,7 +4,9 @@
 
 module dmp_mc_trigger
   import dmp_mc_pkg::*;
-(
+#(
+  parameter int QUEUE_DEPTH = TRIG_DEPTH
+) (
   input logic i_clk,
   input logic i_rst_n,
 
@@ -26,7 +28,7 @@ module dmp_mc_trigger
   output logic                    o_trig_lost_event
 );
 
-  localparam int PTR_W = $clog2(TRIG_DEPTH);
+  localparam int PTR_W = $clog2(QUEUE_DEPTH);
 
   typedef logic [PTR_W-1:0] ptr_t;
   typedef logic [STAMP_W-1:0] stamp_t;
@@ -48,7 +50,7 @@ module dmp_mc_trigger
   logic                      pop;
   stamp_t                    deadline_in;
 
-  assign full        = (level_r == TRIG_LEVEL_W'(TRIG_DEPTH));
+  assign full        = (level_r == TRIG_LEVEL_W'(QUEUE_DEPTH));
   assign queued      = map_r[i_trig_id];
   assign accept      = i_trig && i_enable && !full && !queued;
   assign lose        = i_trig && i_enable && (full || queued);
@@ -70,13 +72,13 @@ module dmp_mc_trigger
   // ===========================================================================
   // Entries
   // ===========================================================================
-  trig_id_t                  id_r        [TRIG_DEPTH];
-  stamp_t                    deadline_r  [TRIG_DEPTH];
-  logic                      lost_r      [TRIG_DEPTH];
-  logic     [TRIG_DEPTH-1:0] old_r;
-  ptr_t                      write_ptr_r;
-  ptr_t                      read_ptr_r;
-  ptr_t                      sweep_r;
+  trig_id_t                   id_r        [QUEUE_DEPTH];
+  stamp_t                     deadline_r  [QUEUE_DEPTH];
+  logic                       lost_r      [QUEUE_DEPTH];
+  logic     [QUEUE_DEPTH-1:0] old_r;
+  ptr_t                       write_ptr_r;
+  ptr_t                       read_ptr_r;
+  ptr_t                       sweep_r;
 
   always_ff @(posedge i_clk) begin
     if (accept) begin
@@ -118,9 +120,9 @@ module dmp_mc_trigger
   // Deadline sweep
   // ===========================================================================
   // The 16-bit deadline compares correctly with the cycle count up to 32,767
-  // cycles after it passes. The sweep visits every queued entry once in 64
-  // cycles and marks it old once its deadline has passed, and the mark then
-  // holds the deadline however long the entry waits.
+  // cycles after it passes. The sweep visits every queued entry once in
+  // QUEUE_DEPTH cycles and marks it old once its deadline has passed, and the
+  // mark then holds the deadline however long the entry waits.
   ptr_t   sweep_offset;
   logic   sweep_queued;
   stamp_t sweep_late;
@@ -135,7 +137,7 @@ module dmp_mc_trigger
       old_r   <= '0;
     end else begin
       sweep_r <= sweep_r + 1'b1;
-      for (int entry = 0; entry < TRIG_DEPTH; entry++) begin
+      for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
         if (accept && (write_ptr_r == PTR_W'(entry))) old_r[entry] <= 1'b0;
         else if (sweep_queued && !sweep_late[STAMP_W-1] && (sweep_r == PTR_W'(entry)))
           old_r[entry] <= 1'b1;
@@ -212,13 +214,13 @@ module dmp_mc_trigger
 
   always_comb begin
     check_map = '0;
-    for (int entry = 0; entry < TRIG_DEPTH; entry++) begin
+    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
       if (TRIG_LEVEL_W'(entry) < level_r) check_map[id_r[read_ptr_r+PTR_W'(entry)]] = 1'b1;
     end
   end
 
   a_level_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) level_r <= TRIG_LEVEL_W'(TRIG_DEPTH));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) level_r <= TRIG_LEVEL_W'(QUEUE_DEPTH));
 
   a_pointers_match_level :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
