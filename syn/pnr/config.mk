@@ -31,9 +31,10 @@ export BC_LIB_FILES      = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # -----------------------------------------------------------------------------
 # Floorplan
 # -----------------------------------------------------------------------------
-# The 2048 x 39 ring macro is 167 um tall, so a netlist that holds it gets a
-# core twice as tall as wide and more room around the macro.
-TALL_MACRO              := $(if $(SYNTH_NETLIST_FILES),$(shell grep -l fakeram7_2048x39 $(SYNTH_NETLIST_FILES)))
+# The 2048 x 39 ring macro (167 um) and the 256 x 32 chip buffer macro (42 um)
+# are tall and narrow, so a netlist that holds one gets a core twice as tall
+# as wide and more room around the macro.
+TALL_MACRO              := $(if $(SYNTH_NETLIST_FILES),$(shell grep -l -e fakeram7_2048x39 -e fakeram7_256x32 $(SYNTH_NETLIST_FILES)))
 
 export CORE_UTILIZATION  = $(if $(TALL_MACRO),30,40)
 export CORE_ASPECT_RATIO = $(if $(TALL_MACRO),2,1)
