@@ -781,9 +781,19 @@ class dmp_mc_tests;
   // ---------------------------------------------------------------------------
   // Lossless target
   // ---------------------------------------------------------------------------
+  // With +reset_records=N the block is reset once, after N records were
+  // checked, in a cycle that has a frame on the uplink and a record on a chip
+  // link. +frame_ppm and +return_ppm raise the channel's error rates for runs
+  // too short to meet an error at the rated ones.
   task lossless_test();
+    longint reset_records;
+    int     frame_ppm;
+    int     return_ppm;
     lossless_target = 1'b1;
-    if (!env.uplink.set_channel(1000, 1000, 1000)) begin
+    if (!$value$plusargs("reset_records=%d", reset_records)) reset_records = 0;
+    if (!$value$plusargs("frame_ppm=%d", frame_ppm)) frame_ppm = 1000;
+    if (!$value$plusargs("return_ppm=%d", return_ppm)) return_ppm = 1000;
+    if (!env.uplink.set_channel(frame_ppm, return_ppm, 1000)) begin
       env.fail("the uplink end has no channel with frame corruption and return loss");
       return;
     end
@@ -791,7 +801,25 @@ class dmp_mc_tests;
     start();
     rated_chips();
     env.trig.start(env.cycle);
-    while (env.sb.records_checked < lossless_records) run_traffic(20_000, 20, 0);
+    while (env.sb.records_checked < lossless_records) begin
+      run_traffic(20_000, 20, 0);
+      if (reset_records > 0 && env.sb.records_checked >= reset_records) begin
+        reset_records = 0;
+        reset_in_frame();
+      end
+    end
+  endtask
+
+  task reset_in_frame();
+    env.status_poll = 1'b0;
+    while (env.apb.busy()) env.wait_cycles(1);
+    while (!(env.vif.up_valid === 1'b1 && env.vif.up_first === 1'b0 && env.vif.up_last === 1'b0 &&
+             (env.vif.chip_valid & ~env.vif.chip_ctrl) != '0))
+      env.wait_cycles(1);
+    env.schedule_reset(env.cycle + 1, 20);
+    env.trig.stop();
+    start();
+    env.trig.start(env.cycle);
   endtask
 
   // ---------------------------------------------------------------------------
