@@ -12,7 +12,7 @@ GL_CELLS     := $(sort $(wildcard $(GL_CELL_DIR)/asap7sc7p5t_*_RVT_*.v)) $(GL_CE
 # -----------------------------------------------------------------------------
 # Each block runs its own list with its own testbench files on the netlist of
 # one synth run, the large build for the EOC.
-GL_ALL_BLOCKS := eoc cf
+GL_ALL_BLOCKS := eoc cf mc
 GL_BLOCKS     := $(filter $(GL_ALL_BLOCKS),$(SIGNOFF_BLOCKS))
 
 GL_TESTS_eoc  := dv/gl/tests.list
@@ -24,6 +24,11 @@ GL_TESTS_cf   := dv/gl/cf_tests.list
 GL_FILES_cf   := dv/gl/cf_gl.f
 GL_TOP_cf     := $(CF_TOP)
 GL_BUILD_cf   := cf
+
+GL_TESTS_mc   := dv/gl/mc_tests.list
+GL_FILES_mc   := dv/gl/mc_gl.f
+GL_TOP_mc     := $(MC_TOP)
+GL_BUILD_mc   := mc
 
 gl_synth_dir = $(BUILD_DIR)/synth/$(GL_BUILD_$(1))
 gl_synth     = $(call gl_synth_dir,$(1))/$(GL_TOP_$(1)).v

@@ -30,6 +30,14 @@ SECTORS = re.compile(r"^gl: records by sector (\d+) (\d+) (\d+) (\d+)", re.MULTI
 LOSSLESS = re.compile(r"^TARGET Lossless: (\d+) errors over (\d+) records", re.MULTILINE)
 KINDS = re.compile(r"^gl: words by kind (\d+) (\d+) (\d+) (\d+), idles (\d+)", re.MULTILINE)
 
+# Concentrator: lossless check, the reset that cuts an event, channel errors
+MC_LOSSLESS = re.compile(r"^TARGET Lossless: (\d+) errors over (\d+) events and (\d+) records", re.MULTILINE)
+MC_RESETS = re.compile(r"^env: cycles \d+, resets (\d+)", re.MULTILINE)
+MC_CUT = re.compile(r"^env: events checked .*, cut by reset (\d+)", re.MULTILINE)
+MC_CHANNEL = re.compile(r"^link channel: frames \d+ \(dropped (\d+), corrupted (\d+)\), "
+                        r"return words \d+ \(dropped (\d+), corrupted (\d+)", re.MULTILINE)
+MC_FRAMES = re.compile(r"^gl: uplink frames (\d+), words (\d+)", re.MULTILINE)
+
 
 @dataclasses.dataclass
 class Block:
@@ -43,6 +51,8 @@ BLOCKS = {
                  ("o_valid", "o_inj", "o_pready", "o_pslverr")),
     "cf": Block("tb_cluster_finder", ("o_valid", "o_kind", "o_ready", "o_pready", "o_pslverr"),
                 ("o_valid", "o_ready", "o_pready", "o_pslverr")),
+    "mc": Block("tb_concentrator", ("o_valid", "o_first", "o_last", "o_pready", "o_pslverr"),
+                ("o_valid", "o_pready", "o_pslverr")),
 }
 
 
@@ -107,6 +117,8 @@ def judge(test, status, text, timeout):
 
     if test.block == "eoc":
         judge_eoc(test, text, facts, problems)
+    elif test.block == "mc":
+        judge_mc(test, text, facts, problems)
     else:
         judge_cf(test, text, facts, problems)
     judge_unknowns(test, text, facts, problems)
@@ -159,6 +171,36 @@ def judge_cf(test, text, facts, problems):
         problems.append("no control or no cluster word sent")
     if unused:
         problems.append(f"{unused} words of the unused kind")
+
+
+# Every run must meet a corrupted frame, a lost or corrupted return word, and
+# a reset after the first that cuts an event.
+def judge_mc(test, text, facts, problems):
+    lossless = MC_LOSSLESS.search(text)
+    if not lossless:
+        problems.append("no lossless summary")
+    else:
+        facts["records"] = lossless.group(3)
+        facts["headers"] = lossless.group(2)
+        if int(lossless.group(3)) < test.min_records:
+            problems.append(f"{lossless.group(3)} records checked, under {test.min_records}")
+        if int(lossless.group(1)) != 0:
+            problems.append(f"{lossless.group(1)} scoreboard errors")
+
+    resets, cut, channel, frames = (pattern.search(text) for pattern in (MC_RESETS, MC_CUT, MC_CHANNEL, MC_FRAMES))
+    if not (resets and cut and channel and frames):
+        problems.append("no reset, channel or frame summary")
+        return
+    corrupted = int(channel.group(2))
+    returns_lost = int(channel.group(3)) + int(channel.group(4))
+    facts["spread"] = (f"frames {frames.group(1)}, resets {resets.group(1)}, cut {cut.group(1)}, "
+                       f"corrupted {corrupted}, returns lost {returns_lost}")
+    if int(frames.group(1)) == 0:
+        problems.append("no frame sent")
+    if int(resets.group(1)) < 2 or int(cut.group(1)) == 0:
+        problems.append("no reset that cut an event")
+    if corrupted == 0 or returns_lost == 0:
+        problems.append("no corrupted frame or no lost return word")
 
 
 def judge_unknowns(test, text, facts, problems):
