@@ -32,3 +32,13 @@ _Static_assert((DMP_MC_CTRL_RESET & DMP_MC_CTRL_CHIP_EN_MASK) >> DMP_MC_CTRL_CHI
                "concentrator CHIP_EN reset");
 _Static_assert(DMP_MC_CHIP_COUNT(0, DMP_MC_CHIP_COUNTERS) <= DMP_MC_CHIP_COUNT(1, 0),
                "concentrator chip counters fit their stride");
+
+#include "dmp_track_trigger_regs.h"
+
+_Static_assert(DMP_TT_PLANE_COUNT(7, DMP_TT_PLANE_FLAGGED) == 0x002F4u, "track trigger PLANE_COUNT strides");
+_Static_assert(DMP_TT_TRIG_COUNT(DMP_TT_TRIG_RECORDS_LOST) == 0x00054u, "track trigger TRIG_COUNT stride");
+_Static_assert(DMP_TT_PLANE_COUNT(0, DMP_TT_PLANE_COUNTERS) <= DMP_TT_PLANE(1),
+               "track trigger plane counters fit their stride");
+_Static_assert((DMP_TT_COINC_RESET & DMP_TT_COINC_WINDOW_MASK) >> DMP_TT_COINC_WINDOW_SHIFT == 2u,
+               "track trigger WINDOW reset");
+_Static_assert((DMP_TT_COINC_RESET & DMP_TT_COINC_MIN_PLANES_MASK) == 6u, "track trigger MIN_PLANES reset");
