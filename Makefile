@@ -16,7 +16,10 @@ CF_SOURCES     := rtl/dmp_cluster_finder.sv $(wildcard rtl/dmp_cf_*.sv)
 MC_TOP         := dmp_concentrator
 MC_LIST        := rtl/dmp_concentrator.f
 MC_SOURCES     := rtl/dmp_concentrator.sv $(wildcard rtl/dmp_mc_*.sv)
-EOC_SOURCES    := $(filter-out $(CF_SOURCES) $(MC_SOURCES),$(wildcard rtl/*.sv))
+TT_TOP         := dmp_track_trigger
+TT_LIST        := rtl/dmp_track_trigger.f
+TT_SOURCES     := rtl/dmp_track_trigger.sv $(wildcard rtl/dmp_tt_*.sv)
+EOC_SOURCES    := $(filter-out $(CF_SOURCES) $(MC_SOURCES) $(TT_SOURCES),$(wildcard rtl/*.sv))
 MODEL_LIST     := rtl/macros/models.f
 TEST_LIST      := dv/tests/tests.list
 SDC            := syn/dmp_eoc.sdc
@@ -87,7 +90,7 @@ ci:
 # that lands without its list entry fails here. The sources of the cluster
 # finder and of the concentrator are listed in their own file lists only.
 filelists:
-	@for list in $(RTL_LIST_large) $(RTL_LIST_small) $(MODEL_LIST) $(CF_LIST) $(MC_LIST); do \
+	@for list in $(RTL_LIST_large) $(RTL_LIST_small) $(MODEL_LIST) $(CF_LIST) $(MC_LIST) $(TT_LIST); do \
 	  test -f $$list || { echo "missing file list $$list"; exit 1; }; \
 	  for source in $$(sed -e 's@//.*@@' $$list); do \
 	    test -f $$source || { echo "$$list: $$source is missing"; exit 1; }; \
@@ -103,6 +106,9 @@ filelists:
 	done
 	@for source in $(MC_SOURCES); do \
 	  grep -qx "$$source" $(MC_LIST) || { echo "$(MC_LIST): $$source is not listed"; exit 1; }; \
+	done
+	@for source in $(TT_SOURCES); do \
+	  grep -qx "$$source" $(TT_LIST) || { echo "$(TT_LIST): $$source is not listed"; exit 1; }; \
 	done
 	@for source in rtl/macros/*.sv; do \
 	  grep -qx "$$source" $(MODEL_LIST) || { echo "$(MODEL_LIST): $$source is not listed"; exit 1; }; \
