@@ -455,7 +455,7 @@ the cycle of its ``o_trig``. A record leaves when its second word transfers.
    29      RECORD_LOST  a record was dropped since the previous record
    28      (reserved)   0
    27:20   TRIG_ID      trigger ID
-   19:8    BCID         crossing *X* of the decision
+   19:8    BCID         crossing *X* of the check's decision bundle
    7:0     (reserved)   0
    ======= ============ ==================================================
 
@@ -470,6 +470,10 @@ the cycle of its ``o_trig``. A record leaves when its second word transfers.
    14:9    (reserved)   0
    8:0     FIRST_BIN    first coincident bin, bin row in 8:5, column in 4:0
    ======= ============ ==================================================
+
+The BCID is *X* = *S* - TRIG_DELAY of the bundle of the crossing *S* whose
+cycle 11 made the check, also for a forced trigger without a decision. In
+crossing 0 after reset the bundle holds the reset values, so *X* is 4,056.
 
 When the FIFO holds 16 records, the record of a new trigger is dropped and
 counted in RECORDS_LOST, and the next record that enters the FIFO has
@@ -497,7 +501,8 @@ map is late.
 Decisions restart with crossing *H*, whose words all act after the hold, so
 its decision starts in cycle 0 of crossing *R* = *H* + TRIG_DELAY = 2
 TRIG_DELAY + WINDOW. No decision starts in crossings 0 to *R* - 1, and the
-first trigger can come in cycle 0 of crossing *R* + 1. STATUS.HOLD is high
+first trigger of a decision can come in cycle 0 of crossing *R* + 1. Forced
+triggers are not held back. STATUS.HOLD is high
 during the hold. A second bunch-crossing reset starts the hold again.
 
 10. Settings Changes
