@@ -345,6 +345,9 @@ in force in that cycle. A write completed in cycle 10 or earlier of crossing
 11 from crossing *S* + 1. The bundle's TRIG_DELAY and WINDOW also set the
 late check of section 4.5 during its crossing.
 
+A reset and a bunch-crossing reset capture the bundle of crossing 0 in their
+own cycle, without a decision.
+
 The decision of crossing *X* = *S* - TRIG_DELAY starts in cycle 0 of crossing
 *S* of the block's count. A decision starts in every crossing from crossing 1
 after reset, and from crossing 2 TRIG_DELAY + WINDOW after a bunch-crossing
@@ -473,7 +476,9 @@ the cycle of its ``o_trig``. A record leaves when its second word transfers.
 
 The BCID is *X* = *S* - TRIG_DELAY of the bundle of the crossing *S* whose
 cycle 11 made the check, also for a forced trigger without a decision. In
-crossing 0 after reset the bundle holds the reset values, so *X* is 4,056.
+crossing 0 the bundle is the one captured in the cycle of the reset or
+bunch-crossing reset (after reset with the reset values, so *X* is 4,056),
+with no decision.
 
 When the FIFO holds 16 records, the record of a new trigger is dropped and
 counted in RECORDS_LOST, and the next record that enters the FIFO has
