@@ -10,7 +10,7 @@ PNR_CORES      ?= 4
 # -----------------------------------------------------------------------------
 # One unit as top, at its build or with its defaults, with the staged netlists
 # kept for the equivalence check. $(call pnr_synth,top,build_enum,list,dir)
-pnr_synth = TMPDIR=/tmp $(SYNTH) tools/pnr_synth.tcl $(1) $(2) $(3) $(SDC) $(4) \
+pnr_synth = TMPDIR=/tmp $(SYNTH) tools/synth.tcl unit $(1) $(2) $(3) $(SDC) $(4) \
 	$(SYNTH_LIBS) $(SYNTH_MACROS) > $(4)/synth.log 2>&1
 
 # -----------------------------------------------------------------------------

@@ -31,7 +31,7 @@ SYNTH_MACROS   := $(addprefix $(ASAP7_LIB_DIR)/,fakeram7_2048x39.lib fakeram7_12
 
 # A build_enum of - leaves the top's parameters at their defaults.
 # $(call synth_run,top,build_enum,file_list,out_dir)
-synth_run = TMPDIR=/tmp $(SYNTH) tools/synth.tcl $(1) $(2) $(3) \
+synth_run = TMPDIR=/tmp $(SYNTH) tools/synth.tcl full $(1) $(2) $(3) \
 	$(SDC) $(4) $(SYNTH_LIBS) $(SYNTH_MACROS) > $(4)/synth.log 2>&1
 
 synth_summary = python3 tools/synth_summary.py $(1)/synth.log > $(1)/summary.txt
