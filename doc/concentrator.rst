@@ -310,7 +310,7 @@ cases are applied in the order of the table.
    lost trigger *T*)                             the descriptor stays
    drop entry, *F* = *T*                         empty block flagged TRUNCATED; the entry leaves
    drop entry, *F* queued, *F* != *T*            empty block flagged TRUNCATED; the entry stays
-   none, chip not locked                         empty block flagged LINK, without waiting
+   none, chip down                               empty block flagged LINK, without waiting
    none, deadline passed                         empty block flagged LATE, counted as late
    none, deadline not passed                     the merge waits
    ============================================= =================================================
@@ -319,6 +319,19 @@ The event header and the blocks are sent once every enabled chip has a
 decision. A fragment that closes after its event's LATE decision is stale
 when it is examined. A fragment whose descriptor reaches the queue before
 its event is decided is taken, even after the deadline.
+
+A chip is down for the merge in a cycle in which ``i_chip_locked`` was low
+in the cycle before, no fragment is open in its receiver and no descriptor
+is on its way to its queue. Let ``i_chip_locked`` fall in cycle *t*. If no
+fragment is open, the chip is down from cycle *t* + 1. If the loss closes a
+fragment, or a type-3 header taken in cycle *t* - 1 forms one, the chip is
+down from cycle *t* + 2, which is also the cycle in which that fragment's
+descriptor reaches the queue. The descriptor is examined before the lock,
+so the fragment closed by the loss, flagged LINK, becomes the chip's block
+of the event that waits on it. A fragment closed by a word in cycle *t* - 1
+is in the queue in cycle *t* + 1 and is taken the same way. The chip stays
+down while ``i_chip_locked`` is low and is up again from the cycle after it
+rises.
 
 4.4 BCID reference
 ------------------
@@ -412,7 +425,7 @@ STALE, MISSING, LATE, TRUNCATED (drop entry), LINK (no lock) and BCID.
                      was decided
    1   MISSING       the chip's next fragment belongs to a later trigger
    2   LATE          the deadline passed with no fragment
-   3   LINK          the chip was not locked at the decision, or the fragment
+   3   LINK          the chip was down at the decision, or the fragment
                      closed at a loss of lock
    4   TRUNCATED     records over 255 in a crossing were dropped, or the
                      fragment may have been dropped whole (drop entry)
@@ -675,11 +688,12 @@ without a count.
 
 The merge examines every enabled chip in each cycle from the cycle after an
 event starts until the chip is decided. A decision in a cycle uses the
-descriptor at the head of the chip's queue, ``i_chip_locked`` and the
-deadline of that cycle. A chip whose stale fragment or drop entry is
-discarded is examined again two cycles later. The merge takes chip buffer
-data on its read valid, so a longer buffer read latency costs throughput
-only. The latencies of the trigger queue and the merge are listed below.
+descriptor at the head of the chip's queue, whether the chip is down
+(section 4.3) and the deadline of that cycle. A chip whose stale fragment or
+drop entry is discarded is examined again two cycles later. The merge takes
+chip buffer data on its read valid, so a longer buffer read latency costs
+throughput only. The latencies of the trigger queue and the merge are listed
+below.
 
 .. table:: Trigger queue and merge latencies
 

@@ -63,6 +63,7 @@ module dmp_concentrator
   logic          [   NUM_CHIPS-1:0] desc_valid;
   descriptor_t   [   NUM_CHIPS-1:0] desc_head;
   logic          [   NUM_CHIPS-1:0] desc_pop;
+  logic          [   NUM_CHIPS-1:0] chip_down;
   logic          [   NUM_CHIPS-1:0] chip_flush;
   logic          [     NUM_IDS-1:0] id_map;
 
@@ -104,6 +105,7 @@ module dmp_concentrator
         .o_desc_valid    (desc_valid[chip]),
         .o_desc          (desc_head[chip]),
         .i_desc_pop      (desc_pop[chip]),
+        .o_down          (chip_down[chip]),
         .o_events        (rx_events[chip])
     );
 
@@ -177,7 +179,7 @@ module dmp_concentrator
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_chip_en       (intake_cfg.chip_en[NUM_CHIPS-1:0]),
-      .i_chip_locked   (i_chip_locked),
+      .i_chip_down     (chip_down),
       .i_head_valid    (head_valid),
       .i_head_id       (head_id),
       .i_head_trig_lost(head_trig_lost),

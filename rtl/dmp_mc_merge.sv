@@ -11,7 +11,7 @@ module dmp_mc_merge
   input logic i_rst_n,
 
   input logic [NUM_CHIPS-1:0] i_chip_en,
-  input logic [NUM_CHIPS-1:0] i_chip_locked,
+  input logic [NUM_CHIPS-1:0] i_chip_down,
 
   // head of the trigger queue
   input  logic                   i_head_valid,
@@ -142,8 +142,8 @@ module dmp_mc_merge
     assign missing = i_desc_valid[chip] && queued && !match && !i_desc[chip].drop;
     assign drop_here = i_desc_valid[chip] && queued && match && i_desc[chip].drop;
     assign drop_behind = i_desc_valid[chip] && queued && !match && i_desc[chip].drop;
-    assign no_link = !i_desc_valid[chip] && !i_chip_locked[chip];
-    assign late = !i_desc_valid[chip] && i_chip_locked[chip] && i_head_expired;
+    assign no_link = !i_desc_valid[chip] && i_chip_down[chip];
+    assign late = !i_desc_valid[chip] && !i_chip_down[chip] && i_head_expired;
 
     assign decide[chip] = examine[chip] &&
         (take[chip] || missing || drop_here || drop_behind || no_link || late);

@@ -36,6 +36,9 @@ module dmp_mc_rx
   output descriptor_t o_desc,
   input  logic        i_desc_pop,
 
+  // link down as the merge sees it
+  output logic o_down,
+
   output rx_events_t o_events
 );
 
@@ -588,6 +591,14 @@ module dmp_mc_rx
   assign o_desc       = queue_r[q_head_r];
 
   // ===========================================================================
+  // Link down
+  // ===========================================================================
+  // The merge must not see the lock fall before the fragment that the loss
+  // closes is queued, or that fragment turns stale. The chip is down only
+  // with no fragment open and no descriptor on its way to the queue.
+  assign o_down       = !in_locked_r && !open_r && !push2_r;
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
@@ -653,6 +664,13 @@ module dmp_mc_rx
   a_crossings_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       open_r |-> crossings_r >= XING_COUNT_W'(1) && crossings_r <= XING_COUNT_W'(WINDOW_MAX));
+
+  a_down_after_close :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      open_r && lock_lost && !dropped_r |=> o_desc_valid);
+
+  a_down_no_push :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_down |-> !q_push);
 
   a_word_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) in_valid_r |-> !$isunknown(

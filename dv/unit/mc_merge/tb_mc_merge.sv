@@ -154,7 +154,7 @@ module tb_mc_merge;
       .i_clk           (clk),
       .i_rst_n         (rst_n),
       .i_chip_en       (chip_en),
-      .i_chip_locked   (chip_locked),
+      .i_chip_down     (~chip_locked),
       .i_head_valid    (head_valid),
       .i_head_id       (head_id),
       .i_head_trig_lost(head_trig_lost),

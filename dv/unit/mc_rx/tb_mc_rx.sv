@@ -54,6 +54,7 @@ module tb_mc_rx;
   logic                desc_valid;
   descriptor_t         desc;
   logic                desc_pop;
+  logic                down;
   rx_events_t          events;
   logic                read;
   logic                read_ready;
@@ -83,6 +84,7 @@ module tb_mc_rx;
     .o_desc_valid    (desc_valid),
     .o_desc          (desc),
     .i_desc_pop      (desc_pop),
+    .o_down          (down),
     .o_events        (events)
   );
 
@@ -177,6 +179,13 @@ module tb_mc_rx;
   longint      dut_push_cycles[$];
   int          latency_max = 0;
   int          latency_checked = 0;
+  int          m_pushes;
+  int          dut_pushes;
+  logic [1:0]  lock_history;
+  int          down_checked = 0;
+  int          down_after_close = 0;
+  bit          down_before = 1'b0;
+  longint      m_link_close_cycle = -100;
 
   string       EVENT_NAMES  [7] = '{
       "protocol", "resync", "rate", "decode", "format", "truncated", "fragment"
@@ -194,6 +203,8 @@ module tb_mc_rx;
     m_pending = null;
     m_push_cycles.delete();
     dut_push_cycles.delete();
+    m_pushes   = 0;
+    dut_pushes = 0;
   endfunction
 
   function automatic void count_event(string name);
@@ -203,6 +214,7 @@ module tb_mc_rx;
   function automatic void model_push(entry_c entry);
     entry.close_cycle = cycle;
     m_push_cycles.push_back(cycle);
+    m_pushes++;
     if (entry.drop && m_queue.size() >= 2 && m_queue[$].drop) begin
       m_queue[$].trig = entry.trig;
       return;
@@ -229,7 +241,10 @@ module tb_mc_rx;
     entry      = new();
     entry.trig = m_trig;
     entry.drop = m_dropped;
-    if (link) m_flags.link = 1'b1;
+    if (link) begin
+      m_flags.link       = 1'b1;
+      m_link_close_cycle = cycle;
+    end
     if (timeout) m_flags.chip_timeout = 1'b1;
     if (m_flags.format) count_event("format");
     if (m_dropped || m_flags.truncated) count_event("truncated");
@@ -404,7 +419,31 @@ module tb_mc_rx;
   // Model clock
   // ---------------------------------------------------------------------------
   always @(posedge clk) begin
+    // The receiver's lock register resets low, so the port counts as unlocked
+    // in the cycle before the first one after reset.
+    if (!rst_n) lock_history <= 2'b10;
     if (rst_n) begin
+      // Link down as the merge sees it: never while a fragment closed at the
+      // port in an earlier cycle is still on its way to the queue, and at the
+      // latest after two cycles of lock low.
+      if (down) begin
+        down_checked++;
+        if (dut_pushes < m_pushes + int'(m_pending != null)) begin
+          $error("chip down before the fragment it closed is queued");
+          errors++;
+        end
+        if (lock_history[0]) begin
+          $error("chip down with the lock high in the cycle before");
+          errors++;
+        end
+        if (!down_before && cycle - m_link_close_cycle <= 3) down_after_close++;
+      end else if (lock_history == 2'b00) begin
+        $error("chip not down two cycles after the lock fell");
+        errors++;
+      end
+      lock_history <= {lock_history[0], chip_locked};
+      down_before = down;
+
       if (desc_pop) begin
         if (m_queue.size() == 0) begin
           $error("pop with an empty model queue");
@@ -427,7 +466,10 @@ module tb_mc_rx;
       model_port(chip_valid, chip_data, chip_ctrl, chip_error, chip_locked, enable, int'(window),
                  int'(idle_close));
 
-      if (u_rx.q_push && !flush) dut_push_cycles.push_back(cycle);
+      if (u_rx.q_push && !flush) begin
+        dut_push_cycles.push_back(cycle);
+        dut_pushes++;
+      end
       foreach (EVENT_NAMES[index]) begin
         if (events[6-index]) m_dut_count[EVENT_NAMES[index]]++;
       end
@@ -1150,6 +1192,8 @@ module tb_mc_rx;
     finished = 1'b1;
     $display("descriptor latency: %0d descriptors, at most %0d cycles", latency_checked,
              latency_max);
+    $display("link down: %0d cycles checked, %0d right after a fragment closed by the loss",
+             down_checked, down_after_close);
     if (errors == 0) begin
       $display("fragments %0d, drops and truncations %0d, protocol %0d, resync %0d",
                m_count["fragment"], m_count["truncated"], m_count["protocol"], m_count["resync"]);
