@@ -306,6 +306,21 @@ package dmp_tt_pkg;
     return xing[SLOT_W-1:0];
   endfunction
 
+  // Settings after reset, for a block of num_planes planes
+  function automatic tt_cfg_t cfg_reset(int num_planes);
+    tt_cfg_t cfg;
+    cfg.enable     = 1'b0;
+    cfg.plane_en   = NUM_PLANES_MAX'((1 << num_planes) - 1);
+    cfg.use_error  = 1'b0;
+    cfg.min_planes = PLANE_COUNT_W'(num_planes);
+    cfg.road_x     = ROAD_W'(ROAD_RESET);
+    cfg.road_y     = ROAD_W'(ROAD_RESET);
+    cfg.window     = WINDOW_W'(WINDOW_RESET);
+    cfg.trig_delay = TRIG_DELAY_W'(TRIG_DELAY_RESET);
+    cfg.deadtime   = DEADTIME_W'(DEADTIME_RESET);
+    return cfg;
+  endfunction
+
   // Bin index of a bin row and column
   function automatic bin_t bin_index(logic [BIN_ROW_W-1:0] row, logic [BIN_COLUMN_W-1:0] column);
     return {row, column};
