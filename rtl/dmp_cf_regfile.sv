@@ -5,28 +5,28 @@
 module dmp_cf_regfile
   import dmp_cf_pkg::*;
 (
-  input  logic                     i_clk,
-  input  logic                     i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
   // APB
-  input  logic                     i_psel,
-  input  logic                     i_penable,
-  input  logic                     i_pwrite,
-  input  logic [APB_ADDR_W-1:0]    i_paddr,
-  input  logic [APB_DATA_W-1:0]    i_pwdata,
-  output logic [APB_DATA_W-1:0]    o_prdata,
-  output logic                     o_pready,
-  output logic                     o_pslverr,
+  input  logic                  i_psel,
+  input  logic                  i_penable,
+  input  logic                  i_pwrite,
+  input  logic [APB_ADDR_W-1:0] i_paddr,
+  input  logic [APB_DATA_W-1:0] i_pwdata,
+  output logic [APB_DATA_W-1:0] o_prdata,
+  output logic                  o_pready,
+  output logic                  o_pslverr,
 
   // CTRL in force
-  output cf_cfg_t                  o_cfg,
+  output cf_cfg_t o_cfg,
 
   // counter events and status
-  input  logic [NUM_COUNTS-1:0]    i_count,
-  input  logic                     i_load_open,
-  input  logic [BANK_COUNT_W-1:0]  i_banks_busy,
-  input  logic                     i_encode_busy,
-  input  logic [HDR_LEVEL_W-1:0]   i_hdr_level
+  input logic [  NUM_COUNTS-1:0] i_count,
+  input logic                    i_load_open,
+  input logic [BANK_COUNT_W-1:0] i_banks_busy,
+  input logic                    i_encode_busy,
+  input logic [ HDR_LEVEL_W-1:0] i_hdr_level
 );
 
   localparam int COUNT_INDEX_W = $clog2(NUM_COUNTS);
@@ -41,37 +41,45 @@ module dmp_cf_regfile
   } reg_e;
 
   // ---------------------------------------------------------------------------
-  // Access capture
+  // Access pipeline
   // ---------------------------------------------------------------------------
-  // The access phase is taken once and answered three cycles later. A setup
-  // phase that began in reset is answered like any other.
-  logic                  busy_r;
-  logic                  req_valid_r;
-  logic                  req_write_r;
-  logic [APB_ADDR_W-1:0] req_addr_r;
-  logic [APB_DATA_W-1:0] req_wdata_r;
-  logic                  capture;
-  logic                  respond;
+  logic                  decode_valid;
+  logic [APB_ADDR_W-1:0] decode_addr;
+  logic                  select_valid;
+  logic                  select_write;
+  logic [APB_DATA_W-1:0] select_wdata;
+  logic                  select_done;
+  logic                  refuse;
+  logic [APB_DATA_W-1:0] read_data;
+  logic                  write_fire;
+  logic [APB_DATA_W-1:0] write_data;
 
-  assign capture = i_psel && i_penable && !busy_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      busy_r      <= 1'b0;
-      req_valid_r <= 1'b0;
-    end else begin
-      busy_r      <= (busy_r && !respond) || capture;
-      req_valid_r <= capture;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (capture) begin
-      req_write_r <= i_pwrite;
-      req_addr_r  <= i_paddr;
-      req_wdata_r <= i_pwdata;
-    end
-  end
+  dmp_apb_access #(
+      .ADDR_W(APB_ADDR_W),
+      .DATA_W(APB_DATA_W)
+  ) u_access (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_psel         (i_psel),
+      .i_penable      (i_penable),
+      .i_pwrite       (i_pwrite),
+      .i_paddr        (i_paddr),
+      .i_pwdata       (i_pwdata),
+      .o_prdata       (o_prdata),
+      .o_pready       (o_pready),
+      .o_pslverr      (o_pslverr),
+      .o_decode_valid (decode_valid),
+      .o_decode_addr  (decode_addr),
+      .o_select_valid (select_valid),
+      .o_select_write (select_write),
+      .o_select_wdata (select_wdata),
+      .i_select_hold  (1'b0),
+      .i_select_refuse(refuse),
+      .i_select_rdata (read_data),
+      .o_select_done  (select_done),
+      .o_write        (write_fire),
+      .o_write_data   (write_data)
+  );
 
   // ---------------------------------------------------------------------------
   // Address decode
@@ -80,18 +88,18 @@ module dmp_cf_regfile
   logic [COUNT_INDEX_W-1:0] decode_index;
   logic [   APB_ADDR_W-1:0] count_offset;
 
-  assign count_offset = req_addr_r - ADDR_COUNT;
+  assign count_offset = decode_addr - ADDR_COUNT;
 
   always_comb begin
     decode_reg   = REG_NONE;
     decode_index = COUNT_INDEX_W'(count_offset[APB_ADDR_W-1:2]);
 
-    if (req_addr_r[1:0] != 2'b00) begin
+    if (decode_addr[1:0] != 2'b00) begin
       decode_reg = REG_NONE;
     end else if (count_offset < COUNT_SPAN) begin
       decode_reg = REG_COUNT;
     end else begin
-      unique case (req_addr_r)
+      unique case (decode_addr)
         ADDR_ID:     decode_reg = REG_ID;
         ADDR_CTRL:   decode_reg = REG_CTRL;
         ADDR_STATUS: decode_reg = REG_STATUS;
@@ -103,14 +111,14 @@ module dmp_cf_regfile
   // ---------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------
-  cf_cfg_t                                  cfg_r;
-  logic    [NUM_COUNTS-1:0][COUNT_W-1:0]    count;
+  cf_cfg_t                               cfg_r;
+  logic    [NUM_COUNTS-1:0][COUNT_W-1:0] count;
 
   // ---------------------------------------------------------------------------
   // First read stage
   // ---------------------------------------------------------------------------
-  logic    [APB_DATA_W-1:0]                 small_data;
-  logic    [APB_DATA_W-1:0]                 count_data;
+  logic    [APB_DATA_W-1:0]              small_data;
+  logic    [APB_DATA_W-1:0]              count_data;
 
   always_comb begin
     small_data = '0;
@@ -140,45 +148,30 @@ module dmp_cf_regfile
   // ---------------------------------------------------------------------------
   // Second stage, select and refusals
   // ---------------------------------------------------------------------------
-  logic                     stage_valid_r;
-  logic                     stage_write_r;
   reg_e                     stage_reg_r;
   logic [COUNT_INDEX_W-1:0] stage_index_r;
-  logic [   APB_DATA_W-1:0] stage_wdata_r;
   logic [   APB_DATA_W-1:0] stage_small_r;
   logic [   APB_DATA_W-1:0] stage_count_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      stage_valid_r <= 1'b0;
-    end else begin
-      stage_valid_r <= req_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (req_valid_r) begin
-      stage_write_r <= req_write_r;
+    if (decode_valid) begin
       stage_reg_r   <= decode_reg;
       stage_index_r <= decode_index;
-      stage_wdata_r <= req_wdata_r;
       stage_small_r <= small_data;
       stage_count_r <= count_data;
     end
   end
 
-  logic [APB_DATA_W-1:0] read_data;
-  logic                  refuse;
-  fine_t                 wr_time_win;
+  fine_t wr_time_win;
 
-  assign wr_time_win = stage_wdata_r[CTRL_TIME_WIN_LSB+:FINE_W];
+  assign wr_time_win = select_wdata[CTRL_TIME_WIN_LSB+:FINE_W];
   assign read_data   = (stage_reg_r == REG_COUNT) ? stage_count_r : stage_small_r;
 
   always_comb begin
     refuse = 1'b0;
     unique case (stage_reg_r)
       REG_NONE: refuse = 1'b1;
-      REG_CTRL: refuse = stage_write_r && (wr_time_win > fine_t'(TIME_WIN_MAX));
+      REG_CTRL: refuse = select_write && (wr_time_win > fine_t'(TIME_WIN_MAX));
       default:  refuse = 1'b0;
     endcase
   end
@@ -186,44 +179,20 @@ module dmp_cf_regfile
   // ---------------------------------------------------------------------------
   // Response
   // ---------------------------------------------------------------------------
-  logic                     ready_r;
-  logic                     error_r;
-  logic [   APB_DATA_W-1:0] rdata_r;
-  logic                     resp_write_r;
   reg_e                     resp_reg_r;
   logic [COUNT_INDEX_W-1:0] resp_index_r;
-  logic [   APB_DATA_W-1:0] resp_wdata_r;
-  logic                     write_fire;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ready_r      <= 1'b0;
-      error_r      <= 1'b0;
-      resp_write_r <= 1'b0;
-      resp_reg_r   <= REG_NONE;
+      resp_reg_r <= REG_NONE;
     end else begin
-      ready_r      <= stage_valid_r;
-      error_r      <= stage_valid_r && refuse;
-      resp_write_r <= stage_valid_r && stage_write_r;
-      resp_reg_r   <= stage_reg_r;
+      resp_reg_r <= stage_reg_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (stage_valid_r) begin
-      rdata_r      <= (stage_write_r || refuse) ? '0 : read_data;
-      resp_index_r <= stage_index_r;
-      resp_wdata_r <= stage_wdata_r;
-    end
+    if (select_done) resp_index_r <= stage_index_r;
   end
-
-  assign respond    = ready_r;
-  assign write_fire = ready_r && resp_write_r && !error_r;
-
-  // gated so that the first cycle of a reset already shows no response
-  assign o_pready   = ready_r && i_rst_n;
-  assign o_pslverr  = error_r && i_rst_n;
-  assign o_prdata   = rdata_r;
 
   // ---------------------------------------------------------------------------
   // CTRL
@@ -234,8 +203,8 @@ module dmp_cf_regfile
     if (!i_rst_n) begin
       cfg_r <= CFG_RESET;
     end else if (write_fire && (resp_reg_r == REG_CTRL)) begin
-      cfg_r.enable   <= resp_wdata_r[CTRL_ENABLE_BIT];
-      cfg_r.time_win <= resp_wdata_r[CTRL_TIME_WIN_LSB+:FINE_W];
+      cfg_r.enable   <= write_data[CTRL_ENABLE_BIT];
+      cfg_r.time_win <= write_data[CTRL_TIME_WIN_LSB+:FINE_W];
     end
   end
 
@@ -271,31 +240,12 @@ module dmp_cf_regfile
   end
 
   logic unused_signals;
-  assign unused_signals = ^{count_offset[1:0], resp_wdata_r};
+  assign unused_signals = ^{count_offset[1:0], select_valid, select_wdata, write_data};
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_pready_in_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |-> (i_psel && i_penable));
-
-  a_one_response :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |=> !o_pready);
-
-  a_wait_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_psel && i_penable && !busy_r) |-> !o_pready);
-
-  a_answer_in_fourth_cycle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) capture |-> ##3 o_pready);
-
-  a_pslverr_with_pready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> o_pready);
-
-  a_pready_low_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> (!o_pready && !o_pslverr));
-
   a_cfg_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cfg_r.time_win <= fine_t'(TIME_WIN_MAX));
 

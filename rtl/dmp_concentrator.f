@@ -11,4 +11,5 @@ rtl/dmp_mc_merge.sv
 rtl/dmp_mc_framer.sv
 rtl/dmp_mc_link.sv
 rtl/dmp_concentrator.sv
+rtl/dmp_apb_access.sv
 rtl/dmp_mc_regfile.sv

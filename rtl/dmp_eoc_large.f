@@ -19,5 +19,6 @@ rtl/dmp_ic_book.sv
 rtl/dmp_ic_hist.sv
 rtl/dmp_ic_offset.sv
 rtl/dmp_inj_cal.sv
+rtl/dmp_apb_access.sv
 rtl/dmp_regfile.sv
 rtl/dmp_eoc.sv

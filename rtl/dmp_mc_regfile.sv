@@ -102,37 +102,45 @@ module dmp_mc_regfile
   } reg_e;
 
   // ---------------------------------------------------------------------------
-  // Access capture
+  // Access pipeline
   // ---------------------------------------------------------------------------
-  // The access phase is taken once and answered three cycles later. A setup
-  // phase that began in reset is answered like any other.
-  logic               busy_r;
-  logic               req_valid_r;
-  logic               req_write_r;
-  logic  [ADDR_W-1:0] req_addr_r;
-  word_t              req_wdata_r;
-  logic               capture;
-  logic               respond;
+  logic               decode_valid;
+  logic  [ADDR_W-1:0] decode_addr;
+  logic               select_valid;
+  logic               select_write;
+  word_t              select_wdata;
+  logic               select_done;
+  logic               refuse;
+  word_t              read_data;
+  logic               write_fire;
+  word_t              write_data;
 
-  assign capture = i_psel && i_penable && !busy_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      busy_r      <= 1'b0;
-      req_valid_r <= 1'b0;
-    end else begin
-      busy_r      <= (busy_r && !respond) || capture;
-      req_valid_r <= capture;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (capture) begin
-      req_write_r <= i_pwrite;
-      req_addr_r  <= i_paddr;
-      req_wdata_r <= i_pwdata;
-    end
-  end
+  dmp_apb_access #(
+      .ADDR_W(ADDR_W),
+      .DATA_W(WORD_W)
+  ) u_access (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_psel         (i_psel),
+      .i_penable      (i_penable),
+      .i_pwrite       (i_pwrite),
+      .i_paddr        (i_paddr),
+      .i_pwdata       (i_pwdata),
+      .o_prdata       (o_prdata),
+      .o_pready       (o_pready),
+      .o_pslverr      (o_pslverr),
+      .o_decode_valid (decode_valid),
+      .o_decode_addr  (decode_addr),
+      .o_select_valid (select_valid),
+      .o_select_write (select_write),
+      .o_select_wdata (select_wdata),
+      .i_select_hold  (1'b0),
+      .i_select_refuse(refuse),
+      .i_select_rdata (read_data),
+      .o_select_done  (select_done),
+      .o_write        (write_fire),
+      .o_write_data   (write_data)
+  );
 
   // ---------------------------------------------------------------------------
   // Address decode
@@ -144,22 +152,22 @@ module dmp_mc_regfile
   logic [      ADDR_W-1:0] link_offset;
   logic [      ADDR_W-1:0] chip_offset;
 
-  assign link_offset       = req_addr_r - ADDR_LINK_COUNT;
-  assign chip_offset       = req_addr_r - ADDR_CHIP_COUNT;
+  assign link_offset       = decode_addr - ADDR_LINK_COUNT;
+  assign chip_offset       = decode_addr - ADDR_CHIP_COUNT;
   assign decode_link_index = LINK_INDEX_W'(link_offset[ADDR_W-1:2]);
   assign decode_chip       = chip_offset[6+:CHIP_W];
   assign decode_chip_index = CHIP_INDEX_W'(chip_offset[5:2]);
 
   always_comb begin
     decode_reg = REG_NONE;
-    if (req_addr_r[1:0] != 2'b00) begin
+    if (decode_addr[1:0] != 2'b00) begin
       decode_reg = REG_NONE;
     end else if (link_offset < LINK_COUNT_SPAN) begin
       decode_reg = REG_LINK_COUNT;
     end else if (chip_offset < CHIP_COUNT_SPAN) begin
       if (chip_offset[5:2] < 4'(CHIP_COUNTERS)) decode_reg = REG_CHIP_COUNT;
     end else begin
-      unique case (req_addr_r)
+      unique case (decode_addr)
         ADDR_ID:             decode_reg = REG_ID;
         ADDR_CTRL:           decode_reg = REG_CTRL;
         ADDR_WINDOW:         decode_reg = REG_WINDOW;
@@ -242,31 +250,18 @@ module dmp_mc_regfile
   // ---------------------------------------------------------------------------
   // Second stage, select and refusals
   // ---------------------------------------------------------------------------
-  logic                     stage_valid_r;
-  logic                     stage_write_r;
   reg_e                     stage_reg_r;
   logic  [      CHIP_W-1:0] stage_chip_r;
   logic  [CHIP_INDEX_W-1:0] stage_chip_index_r;
   logic  [LINK_INDEX_W-1:0] stage_link_index_r;
-  word_t                    stage_wdata_r;
   word_t                    stage_data_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      stage_valid_r <= 1'b0;
-    end else begin
-      stage_valid_r <= req_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (req_valid_r) begin
-      stage_write_r      <= req_write_r;
+    if (decode_valid) begin
       stage_reg_r        <= decode_reg;
       stage_chip_r       <= decode_chip;
       stage_chip_index_r <= decode_chip_index;
       stage_link_index_r <= decode_link_index;
-      stage_wdata_r      <= req_wdata_r;
       unique case (decode_reg)
         REG_LINK_COUNT: stage_data_r <= link_data;
         REG_CHIP_COUNT: stage_data_r <= chip_data;
@@ -276,74 +271,52 @@ module dmp_mc_regfile
   end
 
   // refused field values
-  logic refuse;
   logic refuse_value;
 
   always_comb begin
     unique case (stage_reg_r)
       REG_WINDOW:
-      refuse_value = (stage_wdata_r[2:0] == 3'd0) || (stage_wdata_r[2:0] > 3'(WINDOW_MAX));
-      REG_IDLE_CLOSE: refuse_value = (stage_wdata_r[7:0] == '0);
-      REG_EVENT_TIMEOUT: refuse_value = (stage_wdata_r[EVENT_TIMEOUT_W-1:0] == '0);
+      refuse_value = (select_wdata[2:0] == 3'd0) || (select_wdata[2:0] > 3'(WINDOW_MAX));
+      REG_IDLE_CLOSE: refuse_value = (select_wdata[7:0] == '0);
+      REG_EVENT_TIMEOUT: refuse_value = (select_wdata[EVENT_TIMEOUT_W-1:0] == '0);
       REG_FRAME_MAX:
-      refuse_value = (stage_wdata_r[FRAME_LEN_W-1:0] == '0) ||
-          (stage_wdata_r[FRAME_LEN_W-1:0] > FRAME_LEN_W'(FRAME_PAYLOAD_MAX));
-      REG_FLUSH: refuse_value = (stage_wdata_r[7:0] == '0);
-      REG_LINK_WINDOW: refuse_value = (stage_wdata_r[WINDOW_W-1:0] == '0);
-      REG_REPLAY_TIMEOUT: refuse_value = (stage_wdata_r[15:0] == '0);
-      REG_REPLAY_LIMIT: refuse_value = (stage_wdata_r[7:0] == '0);
-      REG_RESTART_QUIET: refuse_value = (stage_wdata_r[15:0] == '0);
+      refuse_value = (select_wdata[FRAME_LEN_W-1:0] == '0) ||
+          (select_wdata[FRAME_LEN_W-1:0] > FRAME_LEN_W'(FRAME_PAYLOAD_MAX));
+      REG_FLUSH: refuse_value = (select_wdata[7:0] == '0);
+      REG_LINK_WINDOW: refuse_value = (select_wdata[WINDOW_W-1:0] == '0);
+      REG_REPLAY_TIMEOUT: refuse_value = (select_wdata[15:0] == '0);
+      REG_REPLAY_LIMIT: refuse_value = (select_wdata[7:0] == '0);
+      REG_RESTART_QUIET: refuse_value = (select_wdata[15:0] == '0);
       default: refuse_value = 1'b0;
     endcase
   end
 
-  assign refuse = (stage_reg_r == REG_NONE) || (stage_write_r && refuse_value);
+  assign refuse    = (stage_reg_r == REG_NONE) || (select_write && refuse_value);
+  assign read_data = stage_data_r;
 
   // ---------------------------------------------------------------------------
   // Response
   // ---------------------------------------------------------------------------
-  logic                     ready_r;
-  logic                     error_r;
-  word_t                    rdata_r;
-  logic                     resp_write_r;
-  reg_e                     resp_reg_r;
-  logic  [      CHIP_W-1:0] resp_chip_r;
-  logic  [CHIP_INDEX_W-1:0] resp_chip_index_r;
-  logic  [LINK_INDEX_W-1:0] resp_link_index_r;
-  word_t                    resp_wdata_r;
-  logic                     write_fire;
+  reg_e                    resp_reg_r;
+  logic [      CHIP_W-1:0] resp_chip_r;
+  logic [CHIP_INDEX_W-1:0] resp_chip_index_r;
+  logic [LINK_INDEX_W-1:0] resp_link_index_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ready_r      <= 1'b0;
-      error_r      <= 1'b0;
-      resp_write_r <= 1'b0;
-      resp_reg_r   <= REG_NONE;
+      resp_reg_r <= REG_NONE;
     end else begin
-      ready_r      <= stage_valid_r;
-      error_r      <= stage_valid_r && refuse;
-      resp_write_r <= stage_valid_r && stage_write_r;
-      resp_reg_r   <= stage_reg_r;
+      resp_reg_r <= stage_reg_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (stage_valid_r) begin
-      rdata_r           <= (stage_write_r || refuse) ? '0 : stage_data_r;
+    if (select_done) begin
       resp_chip_r       <= stage_chip_r;
       resp_chip_index_r <= stage_chip_index_r;
       resp_link_index_r <= stage_link_index_r;
-      resp_wdata_r      <= stage_wdata_r;
     end
   end
-
-  assign respond    = ready_r;
-  assign write_fire = ready_r && resp_write_r && !error_r;
-
-  // gated so that the first cycle of a reset already shows no response
-  assign o_pready   = ready_r && i_rst_n;
-  assign o_pslverr  = error_r && i_rst_n;
-  assign o_prdata   = rdata_r;
 
   // ---------------------------------------------------------------------------
   // Settings
@@ -357,18 +330,18 @@ module dmp_mc_regfile
     end else if (write_fire) begin
       unique case (resp_reg_r)
         REG_CTRL: begin
-          intake_r.enable  <= resp_wdata_r[CTRL_ENABLE_BIT];
-          intake_r.chip_en <= resp_wdata_r[CTRL_CHIP_EN_LSB+:NUM_CHIPS_MAX];
+          intake_r.enable  <= write_data[CTRL_ENABLE_BIT];
+          intake_r.chip_en <= write_data[CTRL_CHIP_EN_LSB+:NUM_CHIPS_MAX];
         end
-        REG_WINDOW:         intake_r.window <= resp_wdata_r[2:0];
-        REG_IDLE_CLOSE:     intake_r.idle_close <= resp_wdata_r[7:0];
-        REG_EVENT_TIMEOUT:  intake_r.event_timeout <= resp_wdata_r[EVENT_TIMEOUT_W-1:0];
-        REG_FRAME_MAX:      link_r.frame_max <= resp_wdata_r[FRAME_LEN_W-1:0];
-        REG_FLUSH:          link_r.flush <= resp_wdata_r[7:0];
-        REG_LINK_WINDOW:    link_r.link_window <= resp_wdata_r[WINDOW_W-1:0];
-        REG_REPLAY_TIMEOUT: link_r.replay_timeout <= resp_wdata_r[15:0];
-        REG_REPLAY_LIMIT:   link_r.replay_limit <= resp_wdata_r[7:0];
-        REG_RESTART_QUIET:  link_r.restart_quiet <= resp_wdata_r[15:0];
+        REG_WINDOW:         intake_r.window <= write_data[2:0];
+        REG_IDLE_CLOSE:     intake_r.idle_close <= write_data[7:0];
+        REG_EVENT_TIMEOUT:  intake_r.event_timeout <= write_data[EVENT_TIMEOUT_W-1:0];
+        REG_FRAME_MAX:      link_r.frame_max <= write_data[FRAME_LEN_W-1:0];
+        REG_FLUSH:          link_r.flush <= write_data[7:0];
+        REG_LINK_WINDOW:    link_r.link_window <= write_data[WINDOW_W-1:0];
+        REG_REPLAY_TIMEOUT: link_r.replay_timeout <= write_data[15:0];
+        REG_REPLAY_LIMIT:   link_r.replay_limit <= write_data[7:0];
+        REG_RESTART_QUIET:  link_r.restart_quiet <= write_data[15:0];
         default:            ;
       endcase
     end
@@ -384,7 +357,7 @@ module dmp_mc_regfile
   logic link_fail_clear;
 
   assign link_fail_clear = write_fire && (resp_reg_r == REG_STATUS) &&
-      resp_wdata_r[STATUS_LINK_FAIL_BIT];
+      write_data[STATUS_LINK_FAIL_BIT];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -459,27 +432,12 @@ module dmp_mc_regfile
   end
 
   logic unused_signals;
-  assign unused_signals = ^{link_offset[1:0], chip_offset[1:0], resp_wdata_r};
+  assign unused_signals = ^{link_offset[1:0], chip_offset[1:0], select_valid, select_wdata, write_data};
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_pready_in_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |-> (i_psel && i_penable));
-
-  a_one_response :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |=> !o_pready);
-
-  a_answer_in_fourth_cycle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) capture |-> ##3 o_pready);
-
-  a_pslverr_with_pready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> o_pready);
-
-  a_pready_low_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> (!o_pready && !o_pslverr));
-
   a_settings_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (intake_r.window != '0) && (intake_r.window <= 3'(WINDOW_MAX)) &&

@@ -147,38 +147,46 @@ module dmp_regfile
   };
 
   // ---------------------------------------------------------------------------
-  // Access capture
+  // Access pipeline
   // ---------------------------------------------------------------------------
-  // The access phase is taken once and answered three cycles later, or once
-  // the engine returns the count for CAL_HIST. A setup phase that began in
-  // reset is answered like any other.
-  logic                  busy_r;
-  logic                  req_valid_r;
-  logic                  req_write_r;
-  logic [APB_ADDR_W-1:0] req_addr_r;
-  logic [APB_DATA_W-1:0] req_wdata_r;
-  logic                  capture;
-  logic                  respond;
+  logic                  decode_valid;
+  logic [APB_ADDR_W-1:0] decode_addr;
+  logic                  select_valid;
+  logic                  select_write;
+  logic [APB_DATA_W-1:0] select_wdata;
+  logic                  select_hold;
+  logic                  select_done;
+  logic                  refuse;
+  logic [APB_DATA_W-1:0] read_data;
+  logic                  write_fire;
+  logic [APB_DATA_W-1:0] write_data;
 
-  assign capture = i_psel && i_penable && !busy_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      busy_r      <= 1'b0;
-      req_valid_r <= 1'b0;
-    end else begin
-      busy_r      <= (busy_r && !respond) || capture;
-      req_valid_r <= capture;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (capture) begin
-      req_write_r <= i_pwrite;
-      req_addr_r  <= i_paddr;
-      req_wdata_r <= i_pwdata;
-    end
-  end
+  dmp_apb_access #(
+      .ADDR_W(APB_ADDR_W),
+      .DATA_W(APB_DATA_W)
+  ) u_access (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_psel         (i_psel),
+      .i_penable      (i_penable),
+      .i_pwrite       (i_pwrite),
+      .i_paddr        (i_paddr),
+      .i_pwdata       (i_pwdata),
+      .o_prdata       (o_prdata),
+      .o_pready       (o_pready),
+      .o_pslverr      (o_pslverr),
+      .o_decode_valid (decode_valid),
+      .o_decode_addr  (decode_addr),
+      .o_select_valid (select_valid),
+      .o_select_write (select_write),
+      .o_select_wdata (select_wdata),
+      .i_select_hold  (select_hold),
+      .i_select_refuse(refuse),
+      .i_select_rdata (read_data),
+      .o_select_done  (select_done),
+      .o_write        (write_fire),
+      .o_write_data   (write_data)
+  );
 
   // ---------------------------------------------------------------------------
   // Address decode
@@ -191,41 +199,41 @@ module dmp_regfile
   logic      [           2:0] addr_sector_wide;
 
   always_comb begin
-    decode_reg       = REG_NONE;
-    decode_sector    = '0;
-    decode_index     = '0;
+    decode_reg = REG_NONE;
+    decode_sector = '0;
+    decode_index = '0;
     addr_sector_wide = '0;
-    decode_loc       = '{sector: req_addr_r[15:14], line: req_addr_r[13:9], bin: req_addr_r[8:2]};
+    decode_loc = '{sector: decode_addr[15:14], line: decode_addr[13:9], bin: decode_addr[8:2]};
 
-    if (req_addr_r[1:0] != 2'b00) begin
+    if (decode_addr[1:0] != 2'b00) begin
       decode_reg = REG_NONE;
-    end else if (req_addr_r >= BASE_CAL_HIST) begin
+    end else if (decode_addr >= BASE_CAL_HIST) begin
       // CAL_HIST: 4 sectors of 0x4000 bytes, up to 0x1FFFF
-      addr_sector_wide = {1'b0, req_addr_r[15:14]};
-      if ((req_addr_r[APB_ADDR_W-1:16] == 4'h1) && (decode_loc.line != '0) &&
+      addr_sector_wide = {1'b0, decode_addr[15:14]};
+      if ((decode_addr[APB_ADDR_W-1:16] == 4'h1) && (decode_loc.line != '0) &&
           (decode_loc.line <= LINE_W'(NUM_DATA_LINES)) &&
           (decode_loc.bin < HIST_BIN_W'(HIST_BINS))) begin
         decode_reg = REG_CAL_HIST;
       end
-    end else if ((req_addr_r & ~20'h001FF) == BASE_CAL_OFS) begin
-      addr_sector_wide = {1'b0, req_addr_r[8:7]};
-      decode_index     = req_addr_r[6:2];
-      if (req_addr_r[6:2] < LINE_IDX_W'(NUM_LINES)) decode_reg = REG_CAL_OFS;
-    end else if ((req_addr_r & ~20'h000FF) == BASE_ERR_CNT) begin
-      addr_sector_wide = req_addr_r[7:5];
-      decode_index     = LINE_IDX_W'(req_addr_r[4:2]);
-      if (req_addr_r[4:2] < FIELD_W'(ERR_FIELDS)) decode_reg = REG_ERR_CNT;
-    end else if ((req_addr_r & ~20'h0000F) == BASE_CAL_RANGE) begin
-      addr_sector_wide = {1'b0, req_addr_r[3:2]};
+    end else if ((decode_addr & ~20'h001FF) == BASE_CAL_OFS) begin
+      addr_sector_wide = {1'b0, decode_addr[8:7]};
+      decode_index     = decode_addr[6:2];
+      if (decode_addr[6:2] < LINE_IDX_W'(NUM_LINES)) decode_reg = REG_CAL_OFS;
+    end else if ((decode_addr & ~20'h000FF) == BASE_ERR_CNT) begin
+      addr_sector_wide = decode_addr[7:5];
+      decode_index     = LINE_IDX_W'(decode_addr[4:2]);
+      if (decode_addr[4:2] < FIELD_W'(ERR_FIELDS)) decode_reg = REG_ERR_CNT;
+    end else if ((decode_addr & ~20'h0000F) == BASE_CAL_RANGE) begin
+      addr_sector_wide = {1'b0, decode_addr[3:2]};
       decode_reg       = REG_CAL_RANGE;
-    end else if ((req_addr_r & ~20'h0000F) == BASE_STUCK) begin
-      addr_sector_wide = {1'b0, req_addr_r[3:2]};
+    end else if ((decode_addr & ~20'h0000F) == BASE_STUCK) begin
+      addr_sector_wide = {1'b0, decode_addr[3:2]};
       decode_reg       = REG_STUCK;
-    end else if ((req_addr_r & ~20'h0000F) == BASE_CAL_EMPTY) begin
-      addr_sector_wide = {1'b0, req_addr_r[3:2]};
+    end else if ((decode_addr & ~20'h0000F) == BASE_CAL_EMPTY) begin
+      addr_sector_wide = {1'b0, decode_addr[3:2]};
       decode_reg       = REG_CAL_EMPTY;
     end else begin
-      unique case (req_addr_r)
+      unique case (decode_addr)
         ADDR_ID:       decode_reg = REG_ID;
         ADDR_BUILD:    decode_reg = REG_BUILD;
         ADDR_MODE:     decode_reg = REG_MODE;
@@ -359,13 +367,10 @@ module dmp_regfile
   // ---------------------------------------------------------------------------
   // Second stage, group select and refusals
   // ---------------------------------------------------------------------------
-  logic                       stage_valid_r;
-  logic                       stage_write_r;
   reg_e                       stage_reg_r;
   hist_loc_t                  stage_loc_r;
   logic      [  SECTOR_W-1:0] stage_sector_r;
   logic      [LINE_IDX_W-1:0] stage_index_r;
-  logic      [APB_DATA_W-1:0] stage_wdata_r;
   logic      [APB_DATA_W-1:0] stage_small_r;
   logic      [APB_DATA_W-1:0] stage_err_r;
   logic      [  OFFSET_W-1:0] stage_offset_r;
@@ -373,51 +378,44 @@ module dmp_regfile
   // A CAL_HIST read holds this stage until the engine returns the count.
   logic                       hist_read;
   logic                       hist_sent_r;
-  logic                       stage_go;
 
-  assign hist_read    = stage_valid_r && !stage_write_r && (stage_reg_r == REG_CAL_HIST);
-  assign stage_go     = stage_valid_r && (!hist_read || i_hist_rd_valid);
+  assign hist_read    = select_valid && !select_write && (stage_reg_r == REG_CAL_HIST);
+  assign select_hold  = hist_read && !i_hist_rd_valid;
   assign o_hist_valid = hist_read && !hist_sent_r;
   assign o_hist_loc   = stage_loc_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      stage_valid_r <= 1'b0;
-      hist_sent_r   <= 1'b0;
+      hist_sent_r <= 1'b0;
     end else begin
-      stage_valid_r <= req_valid_r || (stage_valid_r && !stage_go);
-      if (stage_go) hist_sent_r <= 1'b0;
+      if (select_done) hist_sent_r <= 1'b0;
       else if (o_hist_valid && i_hist_ready) hist_sent_r <= 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (req_valid_r) begin
-      stage_write_r  <= req_write_r;
+    if (decode_valid) begin
       stage_reg_r    <= decode_reg;
       stage_loc_r    <= decode_loc;
       stage_sector_r <= decode_sector;
       stage_index_r  <= decode_index;
-      stage_wdata_r  <= req_wdata_r;
       stage_small_r  <= small_data;
       stage_err_r    <= err_data;
       stage_offset_r <= offset_data;
     end
   end
 
-  logic [APB_DATA_W-1:0] read_data;
-  logic                  refuse;
   logic [ LATENCY_W-1:0] wr_latency;
   logic [  WINDOW_W-1:0] wr_window;
   logic [           1:0] wr_mode;
   logic [INJ_TIME_W-1:0] wr_inj_width;
   logic [INJ_TIME_W-1:0] wr_inj_period;
 
-  assign wr_latency = stage_wdata_r[LATENCY_W-1:0];
-  assign wr_window  = stage_wdata_r[TRG_WINDOW_LSB+:WINDOW_W];
-  assign wr_mode    = stage_wdata_r[1:0];
-  assign wr_inj_width  = stage_wdata_r[INJ_TIME_W-1:0];
-  assign wr_inj_period = stage_wdata_r[INJ_PERIOD_LSB+:INJ_TIME_W];
+  assign wr_latency = select_wdata[LATENCY_W-1:0];
+  assign wr_window  = select_wdata[TRG_WINDOW_LSB+:WINDOW_W];
+  assign wr_mode    = select_wdata[1:0];
+  assign wr_inj_width  = select_wdata[INJ_TIME_W-1:0];
+  assign wr_inj_period = select_wdata[INJ_PERIOD_LSB+:INJ_TIME_W];
 
   always_comb begin
     unique case (stage_reg_r)
@@ -435,19 +433,19 @@ module dmp_regfile
     unique case (stage_reg_r)
       REG_NONE: refuse = 1'b1;
       REG_MODE: begin
-        if (stage_write_r) begin
+        if (select_write) begin
           if (i_mode.pending) refuse = 1'b1;
           if (wr_mode == 2'd3) refuse = 1'b1;
         end
       end
       REG_TRG_CFG: begin
-        if (stage_write_r) begin
+        if (select_write) begin
           if ((wr_latency == '0) || (wr_latency > LATENCY_W'(MAX_LATENCY))) refuse = 1'b1;
           if ((wr_window == '0) || (wr_window > WINDOW_W'(MAX_WINDOW))) refuse = 1'b1;
         end
       end
       REG_INJ_CFG: begin
-        if (stage_write_r && ((wr_inj_width == '0) || (wr_inj_width >= wr_inj_period))) begin
+        if (select_write && ((wr_inj_width == '0) || (wr_inj_width >= wr_inj_period))) begin
           refuse = 1'b1;
         end
       end
@@ -458,62 +456,40 @@ module dmp_regfile
   // ---------------------------------------------------------------------------
   // Response
   // ---------------------------------------------------------------------------
-  logic                  ready_r;
-  logic                  error_r;
-  logic [APB_DATA_W-1:0] rdata_r;
-  logic                  resp_write_r;
   reg_e                  resp_reg_r;
   logic [  SECTOR_W-1:0] resp_sector_r;
   logic [LINE_IDX_W-1:0] resp_index_r;
-  logic [APB_DATA_W-1:0] resp_wdata_r;
-  logic                  write_fire;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ready_r      <= 1'b0;
-      error_r      <= 1'b0;
-      resp_write_r <= 1'b0;
-      resp_reg_r   <= REG_NONE;
+      resp_reg_r <= REG_NONE;
     end else begin
-      ready_r      <= stage_go;
-      error_r      <= stage_go && refuse;
-      resp_write_r <= stage_go && stage_write_r;
-      resp_reg_r   <= stage_reg_r;
+      resp_reg_r <= stage_reg_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (stage_go) begin
-      rdata_r       <= (stage_write_r || refuse) ? '0 : read_data;
+    if (select_done) begin
       resp_sector_r <= stage_sector_r;
       resp_index_r  <= stage_index_r;
-      resp_wdata_r  <= stage_wdata_r;
     end
   end
-
-  assign respond           = ready_r;
-  assign write_fire        = ready_r && resp_write_r && !error_r;
-
-  // gated so that the first cycle of a reset already shows no response
-  assign o_pready          = ready_r && i_rst_n;
-  assign o_pslverr         = error_r && i_rst_n;
-  assign o_prdata          = rdata_r;
 
   // ---------------------------------------------------------------------------
   // Write effects, in the response cycle
   // ---------------------------------------------------------------------------
   assign o_bc_rst          = write_fire && (resp_reg_r == REG_BC_RST);
   assign o_mode_wr_valid   = write_fire && (resp_reg_r == REG_MODE);
-  assign o_mode_wr         = mode_e'(resp_wdata_r[1:0]);
+  assign o_mode_wr         = mode_e'(write_data[1:0]);
 
   assign o_inj_ctrl_valid  = write_fire && (resp_reg_r == REG_INJ_CTRL);
-  assign o_inj_ctrl.start  = resp_wdata_r[INJ_START_BIT];
-  assign o_inj_ctrl.stop   = resp_wdata_r[INJ_STOP_BIT];
-  assign o_inj_ctrl.count  = resp_wdata_r[INJ_COUNT_LSB+:INJ_COUNT_W];
+  assign o_inj_ctrl.start  = write_data[INJ_START_BIT];
+  assign o_inj_ctrl.stop   = write_data[INJ_STOP_BIT];
+  assign o_inj_ctrl.count  = write_data[INJ_COUNT_LSB+:INJ_COUNT_W];
   assign o_cal_ctrl_valid  = write_fire && (resp_reg_r == REG_CAL_CTRL);
-  assign o_cal_ctrl.start  = resp_wdata_r[CAL_START_BIT];
-  assign o_cal_ctrl.manual = resp_wdata_r[CAL_MANUAL_BIT];
-  assign o_cal_ctrl.pulses = resp_wdata_r[CAL_PULSES_LSB+:CAL_PULSES_W];
+  assign o_cal_ctrl.start  = write_data[CAL_START_BIT];
+  assign o_cal_ctrl.manual = write_data[CAL_MANUAL_BIT];
+  assign o_cal_ctrl.pulses = write_data[CAL_PULSES_LSB+:CAL_PULSES_W];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -532,21 +508,21 @@ module dmp_regfile
     end else if (write_fire) begin
       unique case (resp_reg_r)
         REG_TRG_CFG: begin
-          latency_r <= resp_wdata_r[LATENCY_W-1:0];
-          window_r  <= resp_wdata_r[TRG_WINDOW_LSB+:WINDOW_W];
+          latency_r <= write_data[LATENCY_W-1:0];
+          window_r  <= write_data[TRG_WINDOW_LSB+:WINDOW_W];
         end
         REG_ASM_CFG: begin
-          asm_window_r <= resp_wdata_r[ASM_WINDOW_W-1:0];
-          spread_r     <= resp_wdata_r[ASM_SPREAD_LSB+:ASM_WINDOW_W];
-          merge_dist_r <= resp_wdata_r[ASM_MERGE_LSB+:MERGE_DIST_W];
+          asm_window_r <= write_data[ASM_WINDOW_W-1:0];
+          spread_r     <= write_data[ASM_SPREAD_LSB+:ASM_WINDOW_W];
+          merge_dist_r <= write_data[ASM_MERGE_LSB+:MERGE_DIST_W];
         end
         REG_EXT_CFG: begin
-          min_width_r   <= resp_wdata_r[MIN_WIDTH_W-1:0];
-          stuck_limit_r <= resp_wdata_r[EXT_STUCK_LSB+:STUCK_LIMIT_W];
+          min_width_r   <= write_data[MIN_WIDTH_W-1:0];
+          stuck_limit_r <= write_data[EXT_STUCK_LSB+:STUCK_LIMIT_W];
         end
         REG_INJ_CFG: begin
-          inj_width_r  <= resp_wdata_r[INJ_TIME_W-1:0];
-          inj_period_r <= resp_wdata_r[INJ_PERIOD_LSB+:INJ_TIME_W];
+          inj_width_r  <= write_data[INJ_TIME_W-1:0];
+          inj_period_r <= write_data[INJ_PERIOD_LSB+:INJ_TIME_W];
         end
         REG_INJ_CTRL: inj_count_r <= o_inj_ctrl.count;
         REG_CAL_CTRL: begin
@@ -579,7 +555,7 @@ module dmp_regfile
           offsets_r[s][line] <= OFFSET_RESET;
         end else if (write_fire && (resp_reg_r == REG_CAL_OFS) &&
                      (resp_sector_r == SECTOR_W'(s)) && (resp_index_r == LINE_IDX_W'(line))) begin
-          offsets_r[s][line] <= resp_wdata_r[OFFSET_W-1:0];
+          offsets_r[s][line] <= write_data[OFFSET_W-1:0];
         end else if (i_load_valid && i_load_mask[s][line]) begin
           offsets_r[s][line] <= i_load_offsets[s][line];
         end
@@ -650,25 +626,12 @@ module dmp_regfile
   end
 
   logic unused_signals;
-  assign unused_signals = ^{i_mode.c0, resp_wdata_r};
+  assign unused_signals = ^{i_mode.c0, write_data};
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_pready_in_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |-> (i_psel && i_penable));
-
-  a_one_response :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |=> !o_pready);
-
-  a_wait_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_psel && i_penable && !busy_r) |-> !o_pready);
-
-  a_pslverr_with_pready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> o_pready);
-
   a_strobes_with_pready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_bc_rst || o_mode_wr_valid || o_inj_ctrl_valid || o_cal_ctrl_valid) |->
@@ -685,9 +648,6 @@ module dmp_regfile
   a_no_write_while_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_mode_wr_valid |-> (!i_mode.pending && (o_mode_wr != 2'd3)));
-
-  a_pready_low_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_pready);
 
   a_cfg_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
