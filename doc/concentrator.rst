@@ -280,9 +280,30 @@ mark is clear from the next cycle on.
 ------------
 
 The deadline of a trigger accepted in cycle *t* passes in cycle
-*t* + EVENT_TIMEOUT (register, in cycles, default 3,840 or 8 us), with the
+*t* + EVENT_TIMEOUT (register, in cycles, default 9,600 or 20 us), with the
 EVENT_TIMEOUT in force in cycle *t*. It is kept per queued trigger and is
 exact to the cycle, however long the event waits behind a stalled uplink.
+
+The default covers the longest wait that an EOC in triggered mode causes by
+its own queue. An EOC holds 16 triggers that wait for their windows and 8 in
+readout (EOC datasheet, section Triggered mode), so the readout of an
+accepted trigger can come after 23 others. At the EOC's rated traffic of
+80 M words/s in each of four sectors and a window of 3 crossings, a readout
+holds 24 records and 3 headers on average, and a 1.28 Gb/s chip link
+carries one word in 12 cycles. The last word of the 24th readout then
+arrives 24 x 27 x 12 = 7,776 cycles after the trigger. IDLE_CLOSE (16 idle
+words, 192 cycles) and the receiver (4 cycles) bring its descriptor to
+7,972 cycles. The 576 records of the 24 readouts are Poisson distributed,
+and five standard deviations (120 records, 1,440 cycles) give 9,412 cycles,
+which the default rounds up to 9,600. It is within the 15-bit range of the
+register and of the deadline stamp, which therefore keeps its width.
+
+Note that the merge builds one event at a time, so a chip that sends no
+fragment holds every later event for EVENT_TIMEOUT. At the rated load the
+other chips deliver about 20 fragments each in 9,600 cycles, more than a
+256-word chip buffer holds, and fragments dropped whole meanwhile are
+flagged TRUNCATED (section 3.5). A lower EVENT_TIMEOUT trades LATE blocks
+during an EOC backlog for fewer drops when a chip goes silent.
 
 4.3 Classification
 ------------------
@@ -514,6 +535,15 @@ unacknowledged. The replay timer runs while frames are unacknowledged and
 restarts at every release and every rewind. A timeout, and a NAK that
 releases no frame, count as rewinds toward REPLAY_LIMIT, and any release
 clears the count.
+
+The link is rated for a round trip of up to 1,000 cycles. REPLAY_TIMEOUT
+must exceed the longest time between releases on a working link, which is
+the round trip plus the time the DAQ end may hold an ACK, up to ACK_INTERVAL
+frames (section 6.4). Eight frames of 32 words take 384 cycles on the rated
+uplink, ready in two cycles of three, so releases come at most 1,384 cycles
+apart. The default of 2,000 cycles adds about 45% for return words queued at
+the DAQ end, and it bounds the stall after a lost NAK, which only a timeout
+ends, to about 4 us.
 
 After reset the sender sends nothing for RESTART_QUIET cycles (register,
 which must exceed the round trip of the link), so that no frame or return
@@ -771,11 +801,11 @@ multiple of 4 answer with ``o_pslverr``.
    CTRL              0x00004                    RW     0x0000_FF00
    WINDOW            0x00008                    RW     3
    IDLE_CLOSE        0x0000C                    RW     16
-   EVENT_TIMEOUT     0x00010                    RW     3840
+   EVENT_TIMEOUT     0x00010                    RW     9600
    FRAME_MAX         0x00014                    RW     30
    FLUSH             0x00018                    RW     16
    LINK_WINDOW       0x0001C                    RW     32
-   REPLAY_TIMEOUT    0x00020                    RW     4096
+   REPLAY_TIMEOUT    0x00020                    RW     2000
    REPLAY_LIMIT      0x00024                    RW     8
    RESTART_QUIET     0x00028                    RW     2048
    STATUS            0x0002C                    RW1C   0

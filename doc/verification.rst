@@ -1049,7 +1049,7 @@ The results of seed 1 in the simulator of record are listed below, from
 records checked at the DAQ end, the load of links 0 and 1 in M words/s, the
 longest idle run inside a readout in words, and the delay, the longest time
 in cycles from a trigger to the last word of its readout at the chip port,
-which the default EVENT_TIMEOUT of 3,840 cycles must cover.
+which the default EVENT_TIMEOUT of 9,600 cycles must cover.
 
 .. table:: Chained test results
 

@@ -71,14 +71,14 @@ module dmp_mc_regfile
       chip_en: '1,
       window: 3'd3,
       idle_close: 8'd16,
-      event_timeout: EVENT_TIMEOUT_W'(3840)
+      event_timeout: EVENT_TIMEOUT_W'(9600)
   };
 
   localparam link_cfg_t LINK_RESET = '{
       frame_max: FRAME_LEN_W'(FRAME_PAYLOAD_MAX),
       flush: 8'd16,
       link_window: WINDOW_W'(32),
-      replay_timeout: 16'd4096,
+      replay_timeout: 16'd2000,
       replay_limit: 8'd8,
       restart_quiet: 16'd2048
   };

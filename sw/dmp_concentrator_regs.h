@@ -32,11 +32,11 @@
 #define DMP_MC_CTRL_RESET              0x0000FF00u
 #define DMP_MC_WINDOW_RESET            3u
 #define DMP_MC_IDLE_CLOSE_RESET        16u
-#define DMP_MC_EVENT_TIMEOUT_RESET     3840u
+#define DMP_MC_EVENT_TIMEOUT_RESET     9600u
 #define DMP_MC_FRAME_MAX_RESET         30u
 #define DMP_MC_FLUSH_RESET             16u
 #define DMP_MC_LINK_WINDOW_RESET       32u
-#define DMP_MC_REPLAY_TIMEOUT_RESET    4096u
+#define DMP_MC_REPLAY_TIMEOUT_RESET    2000u
 #define DMP_MC_REPLAY_LIMIT_RESET      8u
 #define DMP_MC_RESTART_QUIET_RESET     2048u
 
