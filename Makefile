@@ -34,7 +34,8 @@ BUILD_BITS_small := 1'b1
 # list and block. A unit of the EOC without a build parameter runs as build
 # any, and the cluster finder, which has no builds, as build cf. Build
 # cf_layout adds the layout units of the cluster finder in syn/pnr. The
-# concentrator has no builds either and runs as build mc.
+# concentrator has no builds either and runs as build mc, and the track
+# trigger as build tt.
 RUN_LIST_large     := $(RTL_LIST_large)
 RUN_LIST_small     := $(RTL_LIST_small)
 RUN_LIST_any       := $(RTL_LIST_large)
@@ -47,11 +48,13 @@ RUN_BLOCK_cf        := cf
 RUN_BLOCK_cf_layout := cf
 RUN_LIST_mc        := $(MC_LIST)
 RUN_BLOCK_mc       := mc
+RUN_LIST_tt        := $(TT_LIST)
+RUN_BLOCK_tt       := tt
 
 # SIGNOFF_BLOCKS picks the blocks of synth, pnr, equiv-synth and gatelevel,
 # for example SIGNOFF_BLOCKS=cf. The layout flow has a variable BLOCKS of its
 # own, which a command line passes on to it, so the name is not shortened.
-SIGNOFF_BLOCKS ?= eoc cf mc
+SIGNOFF_BLOCKS ?= eoc cf mc tt
 
 table_field = $(word $(3),$(subst :, ,$(filter $(2):%,$(1))))
 table_runs  = $(foreach entry,$(1),$(if $(filter $(RUN_BLOCK_$(word 3,$(subst :, ,$(entry)))),$(SIGNOFF_BLOCKS)),$(word 1,$(subst :, ,$(entry)))))
@@ -224,6 +227,11 @@ elab: filelists
 	  cat $(BUILD_DIR)/elab/concentrator.log; exit 1; \
 	fi
 	@grep -i "warning" $(BUILD_DIR)/elab/concentrator.log || true
+	@echo "elab track trigger"
+	@if ! $(call elab_check_macros,$(TT_TOP),$(TT_LIST),$(BUILD_DIR)/elab/track_trigger.log); then \
+	  cat $(BUILD_DIR)/elab/track_trigger.log; exit 1; \
+	fi
+	@grep -i "warning" $(BUILD_DIR)/elab/track_trigger.log || true
 
 # -----------------------------------------------------------------------------
 # Layout
@@ -337,7 +345,8 @@ gatelevel: filelists $(GL_NETLISTS)
 # -----------------------------------------------------------------------------
 # Each run synthesizes one block at one build, as name:top:build in the
 # builds of the layout table. SYNTH_RUNS picks runs by name.
-SYNTH_TABLE := large:$(TOP):large small:$(TOP):small cf:$(CF_TOP):cf mc:$(MC_TOP):mc
+SYNTH_TABLE := large:$(TOP):large small:$(TOP):small cf:$(CF_TOP):cf mc:$(MC_TOP):mc \
+               tt:$(TT_TOP):tt
 SYNTH_RUNS  ?= $(call table_runs,$(SYNTH_TABLE))
 
 synth_top   = $(call table_field,$(SYNTH_TABLE),$(1),2)
