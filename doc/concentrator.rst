@@ -161,7 +161,12 @@ a new fragment, also with the open fragment's TRIG_ID.
 
 A fragment that holds its last window header (WIN_IDX = WINDOW - 1, with the
 WINDOW of the fragment) closes after IDLE_CLOSE consecutive idle words
-(register, default 16). A fragment without its last window header closes
+(register, default 16). Each idle word is compared with the IDLE_CLOSE in
+force in its cycle at the chip port, and the run counted so far is kept
+when IDLE_CLOSE is written. After a write in an idle run, the first idle
+word that brings the run to the new value or past it closes the fragment,
+so a value at or below the run already counted closes it at the next idle
+word. A fragment without its last window header closes
 only at a header, a type-3 header or a loss of lock. A source must not send
 IDLE_CLOSE idle words inside the last crossing of a trigger. The EOC sends
 idle words only when it has nothing ready, so this holds at any link slower
@@ -214,7 +219,11 @@ discarded words, idle words excepted, are counted as resync discards.
 A word with ``i_chip_error`` is dropped, counted as a decode error and flags
 the open fragment CORRUPT. A word that arrives fewer than four cycles after
 the previous word of the same chip that passed this check is dropped and
-counted as a rate error, and nothing else is done with it. A word is
+counted as a rate error, and nothing else is done with it. Words ignored
+while the chip is disabled, unlocked or flushed do not pass the rate check
+and do not restart its gap, and a disable does not clear it, so the first
+word after the chip is enabled again is checked against the last word that
+passed before. A word is
 counted once, by the first of the rate check, the decode check, resync and
 the protocol rules that drops it. A word dropped for a decode error ends a
 run of idle words, and a word dropped by the rate check does not.
@@ -230,7 +239,11 @@ the receiver resyncs when it rises again.
 
 While the chip is disabled (CTRL.ENABLE low or its CHIP_EN bit low) its words
 are ignored and not counted, and an open fragment is discarded without a
-descriptor and without a count.
+descriptor and without a count. FORMAT and TRUNCATED are counted when a
+fragment closes, so a fragment discarded this way steps neither, even when
+it opened with a WIN_IDX other than 0 or was being dropped. A CTRL write
+answered in cycle *w* applies to the words at the chip port from cycle
+*w* + 1.
 
 3.5 Full buffer and descriptor queue
 ------------------------------------
@@ -246,7 +259,10 @@ the rest of the fragment is discarded. A dropped fragment steps the
 TRUNCATED count once.
 
 A dropped fragment leaves a drop entry in the descriptor queue in place of
-its descriptor, with its TRIG_ID. If the last entry of the queue is already
+its descriptor, with its TRIG_ID. The entry is written when the fragment
+closes, in the cycle after the word or condition that closes it is at the
+chip port, and one cycle later for a type-3 fragment formed of its own. The
+merge sees it in the cycle after it is written. If the last entry of the queue is already
 a drop entry and is not at the head, that entry takes the new TRIG_ID
 instead. A drop entry at the head is never changed, because the merge may be
 deciding on it. The sixteenth entry of the queue is kept for drop entries,
@@ -716,6 +732,12 @@ position in the first cycle without a receiver write. A flush applies from
 its own cycle, and a chip word seen in the cycle before a flush is discarded
 without a count.
 
+A word of a taken fragment is free from the cycle after its read is taken,
+and a word of a stale fragment from the cycle after the skip moves the read
+position past it. A chip word at the port in cycle *c* is checked for room
+in cycle *c* + 1, so it finds free every word read or skipped up to cycle
+*c*.
+
 The merge examines every enabled chip in each cycle from the cycle after an
 event starts until the chip is decided. A decision in a cycle uses the
 descriptor at the head of the chip's queue, whether the chip is down
@@ -747,8 +769,38 @@ framer four cycles after a trigger accepted into an empty queue.
 Each chip has ten 16-bit counters and the link has seven 32-bit counters.
 They saturate at their largest value, and any write clears one. A read of a
 counter or of STATUS returns the value held in the second cycle of its
-access phase. It counts the events up to and including the first cycle of
-the access phase, and none of the three cycles after.
+access phase. A counter holds an event from a fixed cycle after it, listed
+below, so a read counts exactly the events held by that cycle.
+STATUS.LOCKED is ``i_chip_locked`` in the second cycle of the access phase.
+
+.. table:: First cycle in which a counter holds its event
+
+   ============================================ ================= ==========
+   Event, in cycle *c*                          Counters          Held from
+   ============================================ ================= ==========
+   chip word at the chip port                   DECODE, RATE,     *c* + 3
+                                                RESYNC, PROTOCOL
+   word or condition at the chip port that      FRAGMENTS,        *c* + 3
+   closes a fragment                            TRUNCATED, FORMAT
+   type-3 header at the chip port that forms a  FRAGMENTS or      *c* + 4
+   fragment of its own                          TRUNCATED
+   merge step that discards a stale fragment    STALE, MISSING,   *c* + 2
+   or decides MISSING or LATE (section 7)       LATE
+   trigger at ``i_trig``                        TRIG_LOST         *c* + 1
+   return word at the return port               NAKS,             *c* + 2
+                                                BAD_RETURNS,
+                                                IGNORED
+   rewind by timeout or RESTART repeat          TIMEOUTS          *c* + 1
+   sender starts to read a frame                FRAMES, REPLAYS   *c* + 1
+   ============================================ ================= ==========
+
+The sender starts to read a frame two cycles before its header is offered
+on the uplink when no earlier word waits at the output, and earlier while
+``i_ready`` holds such words, so FRAMES and REPLAYS are not tied to a cycle
+at the port. A timeout rewind comes in the REPLAY_TIMEOUT-th cycle of a run
+of cycles with frames unacknowledged. A return word at the return port in
+cycle *c* that releases or rewinds starts a new run in cycle *c* + 2, and a
+timeout starts one in the cycle after it.
 
 .. table:: Chip counters, CHIP_COUNT[c][f]
 
@@ -850,10 +902,8 @@ refused value answers with ``o_pslverr`` and leaves the register unchanged.
    ============== ====== ============== ==================================================
 
 *f* of LINK_COUNT runs from 0 to 6 and of CHIP_COUNT from 0 to 9 (section
-8). Higher *f* are unmapped. The cycle in which a counter steps is not
-specified beyond section 8, so a read under traffic may or may not hold an
-event of the last few cycles. A write is in force from the cycle after the one
-in which its access is answered with ``o_pready``.
+8). Higher *f* are unmapped. A write is in force from the cycle after the
+one in which its access is answered with ``o_pready``.
 
 The link settings act on running state. A lower LINK_WINDOW holds new frames
 until fewer than it are unacknowledged. A new REPLAY_TIMEOUT or RESTART_QUIET
