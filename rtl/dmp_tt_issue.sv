@@ -408,7 +408,7 @@ module dmp_tt_issue
 
   a_dead_time_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !issue && !bc_reset && (dead_r != '0) |=> dead_r == $past(
+      i_rst_n && !issue && !bc_reset && (dead_r != '0) |=> dead_r == $past(
       dead_r
   ) - DEADTIME_W'($past(
       last_cycle
@@ -416,7 +416,7 @@ module dmp_tt_issue
 
   // record FIFO and port
   a_push_with_trig :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> o_trig);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && push |-> o_trig);
 
   a_level_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) level <= COUNT_W'(RECORD_FIFO_RECORDS));
