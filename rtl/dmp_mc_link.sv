@@ -262,11 +262,12 @@ module dmp_mc_link
     end
   end
 
-  // gated so that the first cycle of a reset already shows no word
+  // gated so that the first cycle of a reset already shows no word, and the
+  // frame marks are known before the first word, whose registers are not reset
   assign o_valid = out_valid_r && i_rst_n;
   assign o_data  = out_data_r;
-  assign o_first = out_first_r;
-  assign o_last  = out_last_r;
+  assign o_first = out_valid_r && out_first_r;
+  assign o_last  = out_valid_r && out_last_r;
 
   // ---------------------------------------------------------------------------
   // Word sources
