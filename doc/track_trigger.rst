@@ -86,9 +86,11 @@ idle words are sent. A trigger never waits for the record port.
 The APB slave follows APB3. ``o_pready`` is high only in an access phase,
 and ``o_pslverr`` only with ``o_pready``. Every access is answered in the
 fourth cycle of its access phase, after three wait states. The cycles of an
-access phase are counted from the first one with ``i_rst_n`` high. A write
-is in force from the cycle after the one in which it is answered, which this
-datasheet calls the write's completion cycle.
+access phase are counted from the first one with ``i_rst_n`` high. The cycle
+in which an access is answered (``o_pready`` high) is its completion cycle. A
+written value is in force from the cycle after the completion cycle. A write
+that acts at once (BC_RST, TRIG_FORCE, ID_CLEAR and counter clears) acts in
+its completion cycle, as stated for each.
 
 ``o_trig``, ``o_valid``, ``o_pready`` and ``o_pslverr`` are gated by
 ``i_rst_n`` without a register, so they are low in every cycle with
@@ -622,8 +624,11 @@ its completion cycle, and an event stepping in that cycle is not counted. A
 read of a counter or of STATUS returns the value held in the second cycle of
 its access phase. It counts the events that step up to and including the
 first cycle of the access phase, and none of the three cycles after.
-STATUS.LOCKED is ``i_plane_locked`` one cycle before the cycle the value is
-held in, so a read returns the port in the first cycle of its access phase.
+A read of STATUS returns the state of the first cycle of its access phase:
+LOCKED is ``i_plane_locked`` at the port in that cycle, HOLD is high when that
+cycle is in the hold (the reset cycle included), and FIFO_LEVEL is the number
+of records held in that cycle. Reads of TRIG_FORCE and BC_RST return 0 without
+error.
 
 .. table:: Plane counters, PLANE_COUNT[p][f]
 
