@@ -13,8 +13,13 @@ localparam int          MC_DESC_FRAGMENTS  = 15;
 localparam int          MC_BUF_WORDS       = 256;
 localparam int          MC_RECORDS_MAX     = 255;
 localparam int          MC_CLOSE_LATENCY   = 2;
-// counters of chip words step a few cycles after the word, the cycle open
-localparam int          MC_COUNT_SPREAD    = 6;
+// A read whose access phase begins in cycle x counts a chip word's event of
+// cycle x - MC_COUNT_WORD or earlier, a merge step's of x - MC_COUNT_MERGE
+// and a trigger's of x - MC_COUNT_TRIGGER.
+localparam int          MC_COUNT_WORD      = 2;
+localparam int          MC_COUNT_MERGE     = 1;
+localparam int          MC_COUNT_TRIGGER   = 0;
+localparam int          MC_TIMEOUT_RESET   = 9600;
 localparam int          MC_MIN_SPACING     = 4;
 localparam int          MC_CYCLES_PER_BC   = 12;
 localparam longint      MC_NEVER           = 64'sh3FFF_FFFF_FFFF_FFFF;

@@ -6,12 +6,14 @@ typedef class dmp_mc_model;
 
 // A step lands in some cycle from lo to hi. Where hi waits on the build of an
 // event, hi_event names it. A step that a clear may or may not have caught
-// counts as maybe.
+// counts as maybe. A step of a fragment that may have been dropped carries
+// the fragment's entry serial as tag until the merge settles it.
 typedef struct {
   longint lo;
   longint hi;
   int     hi_event;
   bit     maybe;
+  int     tag;
 } dmp_mc_step_t;
 
 class dmp_mc_counter;
@@ -32,14 +34,27 @@ class dmp_mc_counter;
     return other;
   endfunction
 
-  function void step(longint lo, longint hi, int hi_event = -1, bit maybe = 1'b0);
+  function void step(longint lo, longint hi, int hi_event = -1, bit maybe = 1'b0, int tag = -1);
     dmp_mc_step_t item;
     item.lo       = lo;
     item.hi       = hi;
     item.hi_event = hi_event;
     item.maybe    = maybe;
+    item.tag      = tag;
     steps.push_back(item);
     total++;
+  endfunction
+
+  // A tagged step is kept as it stands if it happened, else removed.
+  function void settle(int tag, bit happened);
+    for (int i = steps.size() - 1; i >= 0; i--) begin
+      if (steps[i].tag != tag) continue;
+      if (happened) steps[i].tag = -1;
+      else begin
+        steps.delete(i);
+        total--;
+      end
+    end
   endfunction
 
   function longint step_hi(dmp_mc_step_t item, dmp_mc_model model);
@@ -71,7 +86,7 @@ class dmp_mc_counter;
     possible = base;
     foreach (steps[i]) begin
       if (steps[i].lo <= x) possible++;
-      if (!steps[i].maybe && step_hi(steps[i], model) <= x) sure++;
+      if (!steps[i].maybe && steps[i].tag < 0 && step_hi(steps[i], model) <= x) sure++;
     end
     if (sure > limit) sure = limit;
     if (possible > limit) possible = limit;
@@ -82,7 +97,7 @@ class dmp_mc_counter;
     dmp_mc_step_t kept[$];
     if (steps.size() < 64) return;
     foreach (steps[i]) begin
-      if (!steps[i].maybe && step_hi(steps[i], model) < cutoff) base++;
+      if (!steps[i].maybe && steps[i].tag < 0 && step_hi(steps[i], model) < cutoff) base++;
       else kept.push_back(steps[i]);
     end
     steps = kept;

@@ -36,12 +36,18 @@ class dmp_mc_env;
   longint      reads_exact;
   longint      reads_bounded;
   longint      level_reads;
+  int          level_highest;
+  longint      level_highest_cycle;
   longint      status_second_cycles;
   bit          strict_counters;
 
   // STATUS read whenever the APB is free, whose TRIG_LEVEL tells the model
-  // how many events were built
+  // how many events were built; with count_poll every other read is a
+  // TRUNCATED count, chip by chip, which settles fragments that may have
+  // met a full buffer
   bit          status_poll;
+  bit          count_poll = 1'b1;
+  int          poll_turn;
 
   longint      drain_limit = 400000;
   int          errors;
@@ -90,13 +96,13 @@ class dmp_mc_env;
     regs[MC_ADDR_CTRL / 4]       = MC_CTRL_RESET;
     regs[MC_ADDR_WINDOW / 4]     = 3;
     regs[MC_ADDR_IDLE_CLOSE / 4] = 16;
-    regs[MC_ADDR_TIMEOUT / 4]    = 3840;
+    regs[MC_ADDR_TIMEOUT / 4]    = MC_TIMEOUT_RESET;
     regs[MC_ADDR_FRAME_MAX / 4]  = 30;
     regs[MC_ADDR_FLUSH / 4]      = 16;
     regs[MC_ADDR_LINK_WIN / 4]   = 32;
-    regs[MC_ADDR_REPLAY_TO / 4]  = 4096;
+    regs[MC_ADDR_REPLAY_TO / 4]  = LINK_TIMEOUT_RESET;
     regs[MC_ADDR_REPLAY_LIM / 4] = 8;
-    regs[MC_ADDR_QUIET / 4]      = 2048;
+    regs[MC_ADDR_QUIET / 4]      = LINK_QUIET_RESET;
     regs[MC_ADDR_STATUS / 4]     = 0;
     cfg_next = cfg_of_regs();
     cfg_due  = 1'b0;
@@ -219,6 +225,7 @@ class dmp_mc_env;
       model.trig_lost_count.bounds(x, model, sure, possible);
     end else begin
       model.chip_count_seen(c, f, x, longint'(data));
+      model.settle_by_count(c, f, x, longint'(data));
       model.chip_count_bounds(c, f, x, sure, possible);
     end
     if (sure == possible) reads_exact++;
@@ -233,6 +240,10 @@ class dmp_mc_env;
     level_reads++;
     if ((data & 32'h00C0_80FC) != 0) fail($sformatf("STATUS reads %08h, reserved bits set", data));
     model.level_read(x, int'(data[14:8]));
+    if (int'(data[14:8]) > level_highest) begin
+      level_highest       = int'(data[14:8]);
+      level_highest_cycle = x + 1;
+    end
     if (model.deferred && model.deferred_cycle == x + 1) model.deferred_level(int'(data[14:8]));
     locked_a = locked_history[x % 4];
     locked_b = locked_history[(x + 1) % 4];
@@ -251,7 +262,12 @@ class dmp_mc_env;
     cycle++;
     rst_n     = !(cycle >= reset_from && cycle < reset_to);
     vif.rst_n = rst_n;
-    if (status_poll && rst_n && !apb.busy()) void'(apb.post(1'b0, MC_ADDR_STATUS, 0));
+    if (status_poll && rst_n && !apb.busy()) begin
+      poll_turn++;
+      if (count_poll && poll_turn % 2 == 0)
+        void'(apb.post(1'b0, chip_count_addr((poll_turn / 2) % MC_CHIPS, CNT_TRUNCATED), 0));
+      else void'(apb.post(1'b0, MC_ADDR_STATUS, 0));
+    end
     apb.drive(vif, cycle, rst_n);
     status_second = apb.access_cycle_of(cycle) == 2 && !apb.current.write && apb.current.addr == MC_ADDR_STATUS;
     if (status_second) status_second_cycles++;
@@ -357,7 +373,7 @@ class dmp_mc_env;
   endtask
 
   // writes the intake settings and the chips' own to match
-  task configure(int window = 3, int timeout = 3840, int idle_close = 16);
+  task configure(int window = 3, int timeout = MC_TIMEOUT_RESET, int idle_close = 16);
     write_ok(MC_ADDR_WINDOW, window);
     write_ok(MC_ADDR_TIMEOUT, timeout);
     write_ok(MC_ADDR_IDLE_CLOSE, idle_close);
@@ -440,11 +456,20 @@ class dmp_mc_env;
     $display("env: undecided: decisions %0d, receiver %0d, drop entries %0d, resolved by the design %0d, by later bounds %0d, worlds %0d",
              model.undecided_decisions, model.undecided_receiver, model.undecided_drop_entry,
              sb.undecided_resolved, model.claims_refuted, model.worlds_total());
+    $display("env: fragments that may have met a full buffer %0d, settled by counter reads %0d, at the merge %0d",
+             model.maybe_fragments, model.maybe_read, model.maybe_split);
     $display("env: counter reads exact %0d, bounded %0d, STATUS reads %0d, APB reads %0d writes %0d refused %0d",
              reads_exact, reads_bounded, level_reads, apb.reads, apb.writes, apb.refused);
+    level_report();
     monitor_report();
     uplink.report();
     cover_report();
+  endfunction
+
+  // highest STATUS.TRIG_LEVEL read, with the EVENT_TIMEOUT in force
+  function void level_report();
+    $display("env: trigger queue highest level %0d of %0d in %0d STATUS.TRIG_LEVEL reads (cycle %0d), EVENT_TIMEOUT %0d cycles",
+             level_highest, MC_TRIG_DEPTH, level_reads, level_highest_cycle, model.cfg.event_timeout);
   endfunction
 
   function void monitor_report();
@@ -471,5 +496,7 @@ class dmp_mc_env;
              model.cover_drop_update, model.cover_over_255, model.cover_timeout_end, model.cover_idle_close);
     $display("cover: mc_lock_close %0d mc_chip_flush %0d mc_resets %0d mc_undecided_resolved %0d",
              model.cover_lock_close, model.cover_flush, resets, sb.undecided_resolved);
+    $display("cover: mc_lock_wait %0d mc_lock_block %0d mc_maybe_drop %0d", model.cover_lock_wait, sb.lock_blocks,
+             model.maybe_fragments);
   endfunction
 endclass

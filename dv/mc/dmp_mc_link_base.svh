@@ -31,7 +31,7 @@ localparam int unsigned LINK_ADDR_COUNT     = 'h00080;
 localparam int          LINK_FRAME_MAX_RESET = 30;
 localparam int          LINK_FLUSH_RESET     = 16;
 localparam int          LINK_WINDOW_RESET    = 32;
-localparam int          LINK_TIMEOUT_RESET   = 4096;
+localparam int          LINK_TIMEOUT_RESET   = 2000;
 localparam int          LINK_LIMIT_RESET     = 8;
 localparam int          LINK_QUIET_RESET     = 2048;
 

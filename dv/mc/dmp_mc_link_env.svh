@@ -183,7 +183,7 @@ class dmp_mc_link extends dmp_mc_uplink_end;
              model.cover_restart_repeat, model.cover_window_full, model.cover_link_fail);
     $display("cover: mc_link_return_ignored %0d mc_link_return_bad %0d mc_link_cut_frame %0d",
              model.cover_return_ignored, model.cover_return_bad, sink.cut_frames);
-    $display("cover: mc_link_quiet_return %0d mc_link_restart_ack_up %0d", model.cover_quiet_return,
-             model.cover_restart_ack_up);
+    $display("cover: mc_link_quiet_return %0d mc_link_restart_ack_up %0d mc_link_seq_wrap %0d",
+             model.cover_quiet_return, model.cover_restart_ack_up, model.cover_seq_wrap);
   endfunction
 endclass

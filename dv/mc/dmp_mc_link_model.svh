@@ -63,6 +63,7 @@ class dmp_mc_link_model;
   longint cover_return_bad;
   longint cover_quiet_return;
   longint cover_restart_ack_up;
+  longint cover_seq_wrap;
   int     errors;
 
   function new(dmp_mc_link_settings settings);
@@ -161,6 +162,7 @@ class dmp_mc_link_model;
         fail(cycle, $sformatf("data frame SEQ %0d makes %0d frames unacknowledged, LINK_WINDOW %0d",
                               seq, unacked(), settings.link_window));
       if (unacked() == settings.link_window) cover_window_full++;
+      if (seq == 0) cover_seq_wrap++;
       return FRAME_NEW;
     end
     if (seq_distance(seq, next_new) >= 1 && seq_distance(seq, next_new) < LINK_SLOTS) begin

@@ -313,6 +313,9 @@ class dmp_mc_link_tests;
     end
     link.sink.pattern.delete();
     link.sink.ready_pm = 333;
+
+    // the hold below must not reach the replay timeout
+    write(LINK_ADDR_TIMEOUT, 4096);
     fork
       traffic(30, 1080);
       begin
@@ -789,12 +792,17 @@ class dmp_mc_link_tests;
   // ---------------------------------------------------------------------------
   // Retry under errors
   // ---------------------------------------------------------------------------
+  // STATUS and the TRUNCATED counts are read whenever the APB is free, so
+  // that TRIG_LEVEL bounds the events built while the window is held and the
+  // counts settle the fragments that may have met a full buffer.
   task retry_test(int triggers, bit target);
     wait_up();
+    env.status_poll = 1'b1;
     link.channel.frame_corrupt_ppm = int'(RETRY_FRAME_ERRORS * 1.0e6);
     link.channel.return_drop_ppm   = int'(RETRY_RETURN_LOSSES * 1.0e6);
     traffic(triggers);
     env.drain();
+    env.status_poll                = 1'b0;
     link.channel.frame_corrupt_ppm = 0;
     link.channel.return_drop_ppm   = 0;
     check_registers();
@@ -808,15 +816,19 @@ class dmp_mc_link_tests;
   function void retry_result(int triggers, bit target);
     bit     met;
     longint accepted;
+    longint drops;
     int     errors;
     string  text;
     accepted = env.model.accepted;
     errors   = env.sb.errors + env.env_errors();
     met      = errors == 0 && env.sb.events_checked == accepted && accepted >= triggers * 9 / 10;
-    text = $sformatf("%0d of %0d events delivered and checked, %0d records, %0d frames (%0d corrupted), %0d return words (%0d lost), %0d blocks flagged TRUNCATED, %0d errors",
+    drops    = 0;
+    foreach (env.model.chips[c]) drops += env.model.chips[c].worlds[0].count[CNT_TRUNCATED].total;
+    text = $sformatf("%0d of %0d events delivered and checked, %0d records, %0d frames (%0d corrupted), %0d return words (%0d lost), %0d fragments dropped whole and followed (%0d fragments at a full buffer settled by counter reads and blocks), %0d blocks flagged TRUNCATED, REPLAY_TIMEOUT %0d, %0d errors",
                      env.sb.events_checked, accepted, env.sb.records_checked, link.sink.frames,
                      link.channel.frames_corrupted, link.channel.returns_sent, link.channel.returns_dropped,
-                     env.sb.flags_seen[FLAG_TRUNCATED], errors);
+                     drops, env.model.maybe_read + env.model.maybe_split, env.sb.flags_seen[FLAG_TRUNCATED],
+                     link.settings.replay_timeout, errors);
     if (!target) begin
       $display("link: retry under errors, %s", text);
       return;

@@ -45,6 +45,12 @@ typedef struct {
 class dmp_mc_entry;
   int        serial;
   bit        drop;
+  // a fragment that may have met a full buffer, stored or dropped until the
+  // merge reaches it, with its ID queued (1), not (0) or open (-1) at close
+  bit        maybe;
+  int        maybe_queued;
+  // a drop entry that the design may have merged into the one before it
+  bit        loose;
   bit [31:0] words[$];
   longint    close_cycle;
   longint    vis_lo;
@@ -59,6 +65,9 @@ class dmp_mc_entry;
     dmp_mc_entry other = new();
     other.serial      = serial;
     other.drop        = drop;
+    other.maybe       = maybe;
+    other.maybe_queued = maybe_queued;
+    other.loose       = loose;
     other.words       = words;
     other.close_cycle = close_cycle;
     other.vis_lo      = vis_lo;
@@ -86,6 +95,7 @@ class dmp_mc_entry;
 
   function string text();
     if (drop) return $sformatf("drop entry %0d (ID %0d)", serial, last_id());
+    if (maybe) return $sformatf("fragment %0d (ID %0d, %0d words, or dropped)", serial, ids[0], words.size());
     return $sformatf("fragment %0d (ID %0d, %0d words)", serial, ids[0], words.size());
   endfunction
 endclass
@@ -112,6 +122,8 @@ class dmp_mc_fragment;
   longint    drop_cycle;
   bit        over;
   longint    over_cycle;
+  bit        maybe;
+  longint    maybe_cycle;
 
   function dmp_mc_fragment copy();
     dmp_mc_fragment other = new();
@@ -133,6 +145,8 @@ class dmp_mc_fragment;
     other.drop_cycle   = drop_cycle;
     other.over         = over;
     other.over_cycle   = over_cycle;
+    other.maybe        = maybe;
+    other.maybe_cycle  = maybe_cycle;
     return other;
   endfunction
 endclass
@@ -144,6 +158,7 @@ class dmp_mc_outcome;
   int        serial;
   int        kind;
   int        stale;
+  int        stale_at[$];
   int        consumed;
   int        drops_discarded;
   bit        trunc_leave;
@@ -182,11 +197,15 @@ class dmp_mc_world;
   bit             resync = 1'b1;
   bit             protocol;
   dmp_mc_fragment open;
-  // open cycle of the fragment for which a world with it dropped exists
-  longint         drop_sibling = -1;
+  longint         formed_cycle = -MC_NEVER;
 
-  // room found at a first header (queue) or word (buffer) while it was open,
-  // kept until later bounds settle or refute it
+  // each fall of i_chip_locked and the cycle from which the merge takes the
+  // chip as down after it
+  longint         fall_cycle[$];
+  longint         down_from[$];
+
+  // room found at a first header while the queue count was open, kept until
+  // later bounds settle or refute it
   int             claim_kind[$];
   longint         claim_at[$];
   longint         claim_to[$];
@@ -227,7 +246,9 @@ class dmp_mc_world;
     other.resync   = resync;
     other.protocol = protocol;
     other.open     = open == null ? null : open.copy();
-    other.drop_sibling = drop_sibling;
+    other.formed_cycle = formed_cycle;
+    other.fall_cycle   = fall_cycle;
+    other.down_from    = down_from;
     other.claim_kind   = claim_kind;
     other.claim_at     = claim_at;
     other.claim_to     = claim_to;
@@ -249,8 +270,8 @@ class dmp_mc_world;
     return other;
   endfunction
 
-  // kind 0 queue room, 1 buffer room, 2 trigger ID queued (words holds it),
-  // 3 drop entry renamed (words holds the serial of the renamed entry)
+  // kind 0 queue room, 2 trigger ID queued (words holds it), 3 drop entry
+  // renamed (words holds the serial of the renamed entry)
   function void claim(int kind, longint t, int words, bit room, longint to = 0);
     claim_kind.push_back(kind);
     claim_at.push_back(t);
@@ -368,6 +389,12 @@ class dmp_mc_chip_model;
     return lock_value.size() > 0 ? lock_value[0] : 1'b1;
   endfunction
 
+  // cycle of the last fall up to t
+  function longint last_fall(longint t);
+    for (int i = lock_edge.size() - 1; i >= 0; i--) if (lock_edge[i] <= t && !lock_value[i]) return lock_edge[i];
+    return -MC_NEVER;
+  endfunction
+
   // first border after t, MC_NEVER if none seen yet
   function longint next_edge(longint t);
     longint found;
@@ -430,6 +457,9 @@ class dmp_mc_model;
   // undecided outcomes and what the tests did not keep clear of
   longint           undecided_decisions;
   longint           undecided_receiver;
+  longint           maybe_fragments;
+  longint           maybe_split;
+  longint           maybe_read;
   longint           undecided_drop_entry;
   longint           undecided_triggers;
   longint           claims_refuted;
@@ -448,6 +478,7 @@ class dmp_mc_model;
   longint           cover_timeout_end;
   longint           cover_idle_close;
   longint           cover_lock_close;
+  longint           cover_lock_wait;
   longint           cover_flush;
   longint           cover_flags[MC_FLAGS];
 
@@ -475,7 +506,7 @@ class dmp_mc_model;
     cfg.chip_en       = MC_CTRL_RESET[15:8];
     cfg.window        = 3;
     cfg.idle_close    = 16;
-    cfg.event_timeout = 3840;
+    cfg.event_timeout = MC_TIMEOUT_RESET;
   endfunction
 
   function void reset(longint cycle);
@@ -693,7 +724,7 @@ class dmp_mc_model;
         cover_trigger_duplicate++;
       end
       lost_pending = 1'b1;
-      trig_lost_count.step(t, t + MC_COUNT_SPREAD);
+      trig_lost_count.step(t + MC_COUNT_TRIGGER, t + MC_COUNT_TRIGGER);
       if (trace) $display("model: cycle %0d: trigger ID %0d lost", t, id);
       return;
     end
@@ -796,20 +827,21 @@ class dmp_mc_model;
       snapshot = chip.worlds;
       foreach (snapshot[w]) branches(chip, snapshot[w], t, 1'b1, data, ctrl);
       if (fell) cover_lock_close++;
+      if (fell && front < events.size() && events[front].accept < t && !events[front].chip_done[c]) cover_lock_wait++;
       return;
     end
     if (!valid) return;
 
     // rate check first, then decode errors
     if (t - chip.last_passed < MC_MIN_SPACING) begin
-      foreach (chip.worlds[w]) chip.worlds[w].count[CNT_RATE].step(t, t + MC_COUNT_SPREAD);
+      foreach (chip.worlds[w]) chip.worlds[w].count[CNT_RATE].step(t + MC_COUNT_WORD, t + MC_COUNT_WORD);
       return;
     end
     chip.last_passed = t;
     snapshot         = chip.worlds;
     foreach (snapshot[w]) begin
       if (error) begin
-        snapshot[w].count[CNT_DECODE].step(t, t + MC_COUNT_SPREAD);
+        snapshot[w].count[CNT_DECODE].step(t + MC_COUNT_WORD, t + MC_COUNT_WORD);
         if (snapshot[w].open != null && !snapshot[w].resync && !snapshot[w].protocol) begin
           snapshot[w].open.flags[FLAG_CORRUPT] = 1'b1;
           snapshot[w].open.idle_run            = 0;
@@ -841,6 +873,16 @@ class dmp_mc_model;
     taken      = {};
     unforced   = {};
     if (lock_fall) begin
+      // A fragment closed by the fall, or formed by a type-3 header in the
+      // cycle before, delays the down state by a cycle.
+      if (chip.lock_edge[chip.lock_edge.size()-1] == t) begin
+        world.fall_cycle.push_back(t);
+        world.down_from.push_back(world.open != null || world.formed_cycle == t - 1 ? t + 2 : t + 1);
+        if (world.fall_cycle.size() > 4) begin
+          void'(world.fall_cycle.pop_front());
+          void'(world.down_from.pop_front());
+        end
+      end
       if (world.open != null && chip.lock_edge[chip.lock_edge.size()-1] == t) begin
         world.open.flags[FLAG_LINK] = 1'b1;
         close_fragment(world, t);
@@ -873,10 +915,6 @@ class dmp_mc_model;
   endfunction
 
   function void discard_open(dmp_mc_world world, longint t);
-    // A FORMAT or TRUNCATED step of a discarded fragment may have been counted.
-    if (world.open.flags[FLAG_FORMAT]) world.count[CNT_FORMAT].step(world.open.open_cycle, t, -1, 1'b1);
-    if (world.open.over) world.count[CNT_TRUNCATED].step(world.open.over_cycle, t, -1, 1'b1);
-    if (world.open.dropping) world.count[CNT_TRUNCATED].step(world.open.drop_cycle, t, -1, 1'b1);
     world.open = null;
   endfunction
 
@@ -888,7 +926,7 @@ class dmp_mc_model;
       if (ctrl && (kind == HDR_TRIGGER || kind == HDR_TIMEOUT)) begin
         world.resync = 1'b0;
       end else begin
-        if (!(ctrl && kind == HDR_IDLE)) world.count[CNT_RESYNC].step(t, t + MC_COUNT_SPREAD);
+        if (!(ctrl && kind == HDR_IDLE)) world.count[CNT_RESYNC].step(t + MC_COUNT_WORD, t + MC_COUNT_WORD);
         return;
       end
     end
@@ -896,7 +934,7 @@ class dmp_mc_model;
       if (ctrl && (kind == HDR_TRIGGER || kind == HDR_TIMEOUT)) world.protocol = 1'b0;
       else begin
         if (!(ctrl && kind == HDR_IDLE))
-          world.count[CNT_PROTOCOL].step(t, t + MC_COUNT_SPREAD);
+          world.count[CNT_PROTOCOL].step(t + MC_COUNT_WORD, t + MC_COUNT_WORD);
         return;
       end
     end
@@ -918,7 +956,7 @@ class dmp_mc_model;
       HDR_STREAM: begin
         close_fragment(world, t);
         world.protocol = 1'b1;
-        world.count[CNT_PROTOCOL].step(t, t + MC_COUNT_SPREAD);
+        world.count[CNT_PROTOCOL].step(t + MC_COUNT_WORD, t + MC_COUNT_WORD);
       end
       HDR_TRIGGER: trigger_header(chip, world, t, data);
       default:     timeout_header(chip, world, t, data);
@@ -929,7 +967,7 @@ class dmp_mc_model;
     dmp_mc_fragment open;
     open = world.open;
     if (open == null) begin
-      world.count[CNT_PROTOCOL].step(t, t + MC_COUNT_SPREAD);
+      world.count[CNT_PROTOCOL].step(t + MC_COUNT_WORD, t + MC_COUNT_WORD);
       return;
     end
     open.idle_run = 0;
@@ -1003,6 +1041,7 @@ class dmp_mc_model;
     end
     second = world.open != null;
     close_fragment(world, t);
+    world.formed_cycle = t;
     open              = new();
     open.id           = id;
     open.window       = cfg.window;
@@ -1012,7 +1051,7 @@ class dmp_mc_model;
     open.flags[FLAG_CHIP_TIMEOUT] = 1'b1;
     world.open        = open;
     if (queue_room(chip, world, t) && store_words(chip, world, t, 1)) open.words.push_back(32'h0);
-    close_fragment(world, t, second ? MC_CLOSE_LATENCY + 1 : MC_CLOSE_LATENCY);
+    close_fragment(world, t, second ? MC_CLOSE_LATENCY + 1 : MC_CLOSE_LATENCY, MC_COUNT_WORD + 1);
   endfunction
 
   function void end_crossing(dmp_mc_fragment open);
@@ -1024,19 +1063,22 @@ class dmp_mc_model;
   // ---------------------------------------------------------------------------
   // A descriptor, or the drop entry in its place, is visible to the merge a
   // fixed latency after the word or condition that closes the fragment.
-  function void close_fragment(dmp_mc_world world, longint t, int latency = MC_CLOSE_LATENCY);
+  function void close_fragment(dmp_mc_world world, longint t, int latency = MC_CLOSE_LATENCY,
+                              int count_lag = MC_COUNT_WORD);
     dmp_mc_fragment open;
     dmp_mc_entry    entry;
     longint         seen;
+    longint         at;
     open = world.open;
     if (open == null) return;
     world.open = null;
     seen       = t + latency;
+    at         = t + count_lag;
 
-    if (open.flags[FLAG_FORMAT]) world.count[CNT_FORMAT].step(open.open_cycle, seen + MC_COUNT_SPREAD);
+    if (open.flags[FLAG_FORMAT]) world.count[CNT_FORMAT].step(at, at);
     if (open.dropping) begin
       place_drop_entry(world, open, t, seen);
-      world.count[CNT_TRUNCATED].step(open.drop_cycle, seen + MC_COUNT_SPREAD);
+      world.count[CNT_TRUNCATED].step(at, at);
       return;
     end
 
@@ -1052,8 +1094,22 @@ class dmp_mc_model;
     entry.change_lo   = '{seen};
     entry.change_hi   = '{seen};
     world.add_entry(entry);
-    world.count[CNT_FRAGMENTS].step(t, seen + MC_COUNT_SPREAD);
-    if (open.over) world.count[CNT_TRUNCATED].step(open.over_cycle, seen + MC_COUNT_SPREAD);
+
+    // The steps of either case carry tags until the merge settles the case.
+    // A fragment with records over 255 steps TRUNCATED once in both.
+    if (open.maybe) begin
+      entry.maybe        = 1'b1;
+      entry.maybe_queued = id_queued(open.id, t, seen);
+      maybe_fragments++;
+      world.count[CNT_FRAGMENTS].step(at, at, -1, 1'b0, 2 * entry.serial);
+      if (open.over) world.count[CNT_TRUNCATED].step(at, at);
+      else world.count[CNT_TRUNCATED].step(at, at, -1, 1'b0, 2 * entry.serial + 1);
+      if (trace)
+        $display("model: cycle %0d: chip %0d world %0d closes %s", t, world.chip, world.serial, entry.text());
+      return;
+    end
+    world.count[CNT_FRAGMENTS].step(at, at);
+    if (open.over) world.count[CNT_TRUNCATED].step(at, at);
     if (trace)
       $display("model: cycle %0d: chip %0d world %0d closes %s", t, world.chip, world.serial, entry.text());
   endfunction
@@ -1219,7 +1275,7 @@ class dmp_mc_model;
     present_lo = 0;
     present_hi = 0;
     foreach (world.entries[i]) begin
-      if (leave_lo_of(world, i) > t) present_lo++;
+      if (leave_lo_of(world, i) > t && !world.entries[i].maybe && !world.entries[i].loose) present_lo++;
       if (world.leave_hi(i, this) >= t) present_hi++;
     end
     if (present_hi < MC_DESC_FRAGMENTS) return 1'b1;
@@ -1239,6 +1295,11 @@ class dmp_mc_model;
     return 1'b1;
   endfunction
 
+  // A word that may or may not find room marks the fragment as maybe
+  // dropped, and the model goes on storing it. The merge settles the case
+  // when it reaches the fragment, and the delivered block and the counters
+  // then pick the state that the design took, so a drop is accepted only
+  // where the buffer could have been full.
   function bit store_words(dmp_mc_chip_model chip, dmp_mc_world world, longint t, int needed);
     int     used_lo;
     int     used_hi;
@@ -1246,7 +1307,7 @@ class dmp_mc_model;
     used_hi = used_lo;
     foreach (world.entries[i]) begin
       if (world.entries[i].drop) continue;
-      if (free_lo_of(world, i) > t) used_lo += world.entries[i].words.size();
+      if (free_lo_of(world, i) > t && !world.entries[i].maybe) used_lo += world.entries[i].words.size();
       if (world.free_hi(i, this) >= t) used_hi += world.entries[i].words.size();
     end
     if (used_hi + needed <= MC_BUF_WORDS) return 1'b1;
@@ -1255,15 +1316,115 @@ class dmp_mc_model;
       drop_fragment(chip, world, t);
       return 1'b0;
     end
-    // A drop at a later word of the same fragment leaves the state of the
-    // drop at an earlier one, so one world with the fragment dropped is kept.
-    if (world.drop_sibling != world.open.open_cycle) begin
+    if (!world.open.maybe) begin
       undecided_receiver++;
-      void'(split(chip, world, $sformatf("buffer use %0d to %0d at cycle %0d", used_lo, used_hi, t), 1'b1, t));
-      world.drop_sibling = world.open.open_cycle;
+      world.open.maybe       = 1'b1;
+      world.open.maybe_cycle = t;
+      if (trace)
+        $display("model: cycle %0d: chip %0d world %0d: buffer use %0d to %0d, fragment ID %0d may drop", t,
+                 chip.chip, world.serial, used_lo, used_hi, world.open.id);
     end
-    world.claim(1, t, world.open.words.size() + needed, 1'b1);
     return 1'b1;
+  endfunction
+
+  // The fragments that event e may reach and that no counter read has
+  // settled are taken as stored in this world and as dropped in a copy,
+  // before the merge decides on them.
+  function void settle_maybe(dmp_mc_chip_model chip, dmp_mc_world world, dmp_mc_event e);
+    int limit;
+    bit any;
+    any = 1'b0;
+    for (int i = world.head; i < world.entries.size(); i++) any |= world.entries[i].maybe;
+    if (!any) return;
+    limit = world.head + reach(world, e);
+    for (int i = world.head; i < world.entries.size() && i < limit; i++) begin
+      dmp_mc_world other;
+      if (!world.entries[i].maybe) continue;
+      other        = world.copy();
+      other.serial = ++world_serial;
+      other.origin = $sformatf("fragment ID %0d dropped at a full buffer", world.entries[i].ids[0]);
+      if (trace)
+        $display("model: cycle %0d: chip %0d world %0d splits: fragment %0d stored or dropped", now, chip.chip,
+                 world.serial, world.entries[i].serial);
+      void'(settle_entry(other, i, 1'b0));
+      void'(settle_entry(world, i, 1'b1));
+      maybe_split++;
+      add_world(chip, other);
+    end
+  endfunction
+
+  // Settles entry i as stored or dropped, with its counter steps. A dropped
+  // fragment whose ID was not queued leaves no entry, so 0 is returned when
+  // the entry is gone.
+  function bit settle_entry(dmp_mc_world world, int i, bit stored);
+    dmp_mc_entry entry;
+    int          serial;
+    entry  = world.entries[i];
+    serial = entry.serial;
+    foreach (world.count[f]) begin
+      world.count[f].settle(2 * serial, stored);
+      world.count[f].settle(2 * serial + 1, !stored);
+    end
+    world.dirty = 1'b1;
+    entry.maybe = 1'b0;
+    if (stored) return 1'b1;
+    if (entry.maybe_queued == 0) begin
+      world.entries.delete(i);
+      world.taken_by.delete(i);
+      world.leave_lo.delete(i);
+      world.leave_fixed_hi.delete(i);
+      world.leave_known.delete(i);
+      world.read_later.delete(i);
+      return 1'b0;
+    end
+    entry.drop  = 1'b1;
+    entry.loose = 1'b1;
+    entry.words = {};
+    return 1'b1;
+  endfunction
+
+  // A read of FRAGMENTS or TRUNCATED settles the fragments whose steps are
+  // past at the read, where nothing else is open in the count and the value
+  // says that all or none of them happened.
+  function void settle_by_count(int c, int field, longint x, longint value);
+    if (field != CNT_FRAGMENTS && field != CNT_TRUNCATED) return;
+    foreach (chips[c].worlds[w]) begin
+      dmp_mc_world   world;
+      dmp_mc_counter count;
+      longint        sure;
+      int            open_steps;
+      int            tags[$];
+      world      = chips[c].worlds[w];
+      count      = world.count[field];
+      sure       = count.base;
+      open_steps = 0;
+      foreach (count.steps[k]) begin
+        dmp_mc_step_t item;
+        longint       hi;
+        item = count.steps[k];
+        if (item.lo > x) continue;
+        hi = count.step_hi(item, this);
+        if (item.tag >= 0 && hi <= x && !item.maybe) tags.push_back(item.tag);
+        else if (item.maybe || item.tag >= 0 || hi > x) open_steps++;
+        else sure++;
+      end
+      if (open_steps > 0 || tags.size() == 0 || value >= count.limit) continue;
+      if (value != sure && value != sure + tags.size()) continue;
+      foreach (tags[k]) begin
+        int  index;
+        bit  happened;
+        bit  stored;
+        happened = value != sure;
+        stored   = (tags[k] % 2 == 0) == happened;
+        index    = world.entry_index(tags[k] / 2);
+        if (index >= 0 && world.entries[index].maybe) void'(settle_entry(world, index, stored));
+        else foreach (world.count[f]) begin
+          world.count[f].settle(2 * (tags[k] / 2), stored);
+          world.count[f].settle(2 * (tags[k] / 2) + 1, !stored);
+        end
+        maybe_read++;
+      end
+    end
   endfunction
 
   // keeps this world as the stored case and adds one with the fragment dropped
@@ -1278,18 +1439,15 @@ class dmp_mc_model;
     return other;
   endfunction
 
-  // entries in the queue, or words in the buffer, at cycle t, for certain
-  // and at most; only entries closed by then count
-  function void held_at(dmp_mc_world world, longint t, bit buffer, output int lo, output int hi);
+  // entries in the queue at cycle t, for certain and at most; only entries
+  // closed by then count
+  function void held_at(dmp_mc_world world, longint t, output int lo, output int hi);
     lo = 0;
     hi = 0;
     foreach (world.entries[i]) begin
-      int size;
       if (world.entries[i].close_cycle > t) continue;
-      if (buffer && world.entries[i].drop) continue;
-      size = buffer ? world.entries[i].words.size() : 1;
-      if ((buffer ? free_lo_of(world, i) : leave_lo_of(world, i)) > t) lo += size;
-      if ((buffer ? world.free_hi(i, this) : world.leave_hi(i, this)) >= t) hi += size;
+      if (leave_lo_of(world, i) > t && !world.entries[i].maybe && !world.entries[i].loose) lo++;
+      if (world.leave_hi(i, this) >= t) hi++;
     end
   endfunction
 
@@ -1322,14 +1480,8 @@ class dmp_mc_model;
           hi    = queued_then == 0 ? 0 : 1;
           limit = 1;
         end else begin
-          held_at(world, world.claim_at[k], world.claim_kind[k] == 1, lo, hi);
-          if (world.claim_kind[k] == 1) begin
-            lo += world.claim_words[k];
-            hi += world.claim_words[k];
-            limit = MC_BUF_WORDS + 1;
-          end else begin
-            limit = MC_DESC_FRAGMENTS;
-          end
+          held_at(world, world.claim_at[k], lo, hi);
+          limit = MC_DESC_FRAGMENTS;
         end
         if (world.claim_room[k] ? lo >= limit : hi < limit) refuted = 1'b1;
         if (debug)
@@ -1414,6 +1566,7 @@ class dmp_mc_model;
     int            drops;
     bit            waited;
     longint        pops[$];
+    int            stale_at[$];
     dmp_mc_outcome result;
 
     entry_late = combo[1];
@@ -1442,8 +1595,12 @@ class dmp_mc_model;
           bit [7:0] id;
           id = entry.id_at(t, entry_late);
           if (!queued(id, t, e)) begin
-            if (!entry.drop) stale++;
-            else drops++;
+            if (!entry.drop) begin
+              stale++;
+              stale_at.push_back(pops.size());
+            end else begin
+              drops++;
+            end
             pops.push_back(t);
             i++;
             t += 2;
@@ -1468,7 +1625,7 @@ class dmp_mc_model;
         end
         next = vis;
       end
-      if (!chip.locked_at(t)) begin
+      if (down_at(chip, world, t)) begin
         result      = new();
         result.kind = OUT_LINK;
         break;
@@ -1480,7 +1637,9 @@ class dmp_mc_model;
       end
       begin
         longint border;
-        border = chip.next_edge(t);
+        border = chip.next_edge(t - 1) + 1;
+        if (border < next) next = border;
+        border = down_pending(chip, world, t);
         if (border < next) next = border;
       end
       if (e.deadline < next) next = e.deadline;
@@ -1493,6 +1652,7 @@ class dmp_mc_model;
     result.drops_discarded = drops;
     result.waited          = waited;
     result.stale           = stale;
+    result.stale_at        = stale_at;
     result.consumed        = i - world.head;
     result.dec_lo          = t;
     result.dec_hi          = t;
@@ -1501,6 +1661,27 @@ class dmp_mc_model;
     discarded              = pops;
     make_block(world.chip, world, result);
     return result;
+  endfunction
+
+  // The merge takes a chip as down in cycle t once i_chip_locked was low in
+  // the cycle before, from the cycle set at its fall.
+  function bit down_at(dmp_mc_chip_model chip, dmp_mc_world world, longint t);
+    longint fall;
+    if (chip.locked_at(t - 1)) return 1'b0;
+    fall = chip.last_fall(t - 1);
+    for (int k = world.fall_cycle.size() - 1; k >= 0; k--)
+      if (world.fall_cycle[k] == fall) return t >= world.down_from[k];
+    return 1'b1;
+  endfunction
+
+  // cycle in which a chip that is not down yet after a fall becomes down
+  function longint down_pending(dmp_mc_chip_model chip, dmp_mc_world world, longint t);
+    longint fall;
+    if (chip.locked_at(t - 1)) return MC_NEVER;
+    fall = chip.last_fall(t - 1);
+    for (int k = world.fall_cycle.size() - 1; k >= 0; k--)
+      if (world.fall_cycle[k] == fall && t < world.down_from[k]) return world.down_from[k];
+    return MC_NEVER;
   endfunction
 
   function void make_block(int chip, dmp_mc_world world, dmp_mc_outcome result);
@@ -1563,8 +1744,11 @@ class dmp_mc_model;
       done = 1'b1;
       lo   = e.s_lo;
       foreach (chips[c]) begin
-        longint chip_lo;
+        longint      chip_lo;
+        dmp_mc_world snapshot[$];
         if (!e.sample[c]) continue;
+        snapshot = chips[c].worlds;
+        foreach (snapshot[w]) if (snapshot[w].next_event == e.serial) settle_maybe(chips[c], snapshot[w], e);
         chip_lo = decide_chip(chips[c], e);
         if (!e.chip_done[c]) done = 1'b0;
         if (chip_lo > lo) lo = chip_lo;
@@ -1757,10 +1941,13 @@ class dmp_mc_model;
     world.may_take   = MC_DESC_DEPTH + 1;
     world.dirty      = 1'b1;
     world.retry_at   = MC_NEVER;
-    for (int k = 0; k < result.stale; k++)
-      world.count[CNT_STALE].step(result.pop_lo.size() > 0 ? result.pop_lo[0] : result.dec_lo, MC_NEVER, e.serial);
-    if (result.kind == OUT_MISSING) world.count[CNT_MISSING].step(result.dec_lo, MC_NEVER, e.serial);
-    if (result.kind == OUT_LATE) world.count[CNT_LATE].step(result.dec_lo, MC_NEVER, e.serial);
+    foreach (result.stale_at[k])
+      world.count[CNT_STALE].step(result.pop_lo[result.stale_at[k]] + MC_COUNT_MERGE,
+                                  result.pop_hi[result.stale_at[k]] + MC_COUNT_MERGE);
+    if (result.kind == OUT_MISSING)
+      world.count[CNT_MISSING].step(result.dec_lo + MC_COUNT_MERGE, result.dec_hi + MC_COUNT_MERGE);
+    if (result.kind == OUT_LATE)
+      world.count[CNT_LATE].step(result.dec_lo + MC_COUNT_MERGE, result.dec_hi + MC_COUNT_MERGE);
     world.outcomes.push_back(result);
   endfunction
 

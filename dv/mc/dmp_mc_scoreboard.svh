@@ -32,6 +32,7 @@ class dmp_mc_scoreboard;
   longint               trunc_leaves;
   longint               trunc_stays;
   longint               waits;
+  longint               lock_blocks;
   int                   errors;
   int                   event_errors;
 
@@ -207,6 +208,7 @@ class dmp_mc_scoreboard;
       if (header[11 + c] != (chosen.kind != OUT_MATCH))
         fail(cycle, $sformatf("event %0d (ID %0d): EMPTY bit %0d is %0d", e.serial, e.id, c, header[11 + c]));
       if (chosen.kind != OUT_MATCH) empty_blocks++;
+      if (chosen.kind == OUT_MATCH && block[0][16 + FLAG_LINK]) lock_blocks++;
 
       // BCID against the first block with crossings
       expect_bcid = 1'b0;

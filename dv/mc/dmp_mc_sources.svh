@@ -47,7 +47,7 @@ class dmp_mc_chip_source;
   int             window       = 3;
   int             latency_min  = 24;
   int             latency_max  = 120;
-  int             event_timeout = 3840;
+  int             event_timeout = MC_TIMEOUT_RESET;
   int             lost_pm;
   int             timeout_pm;
   int             partial_pm;

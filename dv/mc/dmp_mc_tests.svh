@@ -23,7 +23,8 @@ class dmp_mc_tests;
   function bit known(string name);
     case (name)
       "registers", "id_cases", "idle_close", "buffer_full", "trig_full", "outage", "type3", "chip_en",
-      "window", "reset", "errors", "random", "target_trigger_id", "lossless":
+      "window", "reset", "errors", "random", "target_trigger_id", "lossless", "lock_open", "lock_idle",
+      "lock_close":
         return 1'b1;
       default: return 1'b0;
     endcase
@@ -46,6 +47,9 @@ class dmp_mc_tests;
       "random":            random_test(run_cycles > 0 ? run_cycles : 120_000);
       "target_trigger_id": trigger_id_target();
       "lossless":          lossless_test();
+      "lock_open":         lock_open_test();
+      "lock_idle":         lock_idle_test();
+      "lock_close":        lock_close_test();
       default: ;
     endcase
     end_test();
@@ -118,7 +122,7 @@ class dmp_mc_tests;
   // Waits out reset and the quiet time of the link, then sets the intake up.
   // Waits out reset and the link's RESTART handshake, then sets the intake
   // up. STATUS is read whenever the APB is free from then on.
-  task start(int window = 3, int timeout = 3840, int idle_close = 16, bit [7:0] chip_en = 8'hFF);
+  task start(int window = 3, int timeout = MC_TIMEOUT_RESET, int idle_close = 16, bit [7:0] chip_en = 8'hFF);
     int unsigned value;
     bit          slverr;
     longint      limit;
@@ -300,13 +304,13 @@ class dmp_mc_tests;
     env.write_ok(MC_ADDR_CTRL, MC_CTRL_RESET);
     env.write_ok(MC_ADDR_WINDOW, 3);
     env.write_ok(MC_ADDR_IDLE_CLOSE, 16);
-    env.write_ok(MC_ADDR_TIMEOUT, 3840);
+    env.write_ok(MC_ADDR_TIMEOUT, MC_TIMEOUT_RESET);
     env.write_ok(MC_ADDR_FRAME_MAX, 30);
     env.write_ok(MC_ADDR_FLUSH, 16);
     env.write_ok(MC_ADDR_LINK_WIN, 32);
-    env.write_ok(MC_ADDR_REPLAY_TO, 4096);
+    env.write_ok(MC_ADDR_REPLAY_TO, LINK_TIMEOUT_RESET);
     env.write_ok(MC_ADDR_REPLAY_LIM, 8);
-    env.write_ok(MC_ADDR_QUIET, 2048);
+    env.write_ok(MC_ADDR_QUIET, LINK_QUIET_RESET);
 
     // a short run to show the block works after it all
     start();
@@ -587,6 +591,115 @@ class dmp_mc_tests;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Loss of lock while an event waits
+  // ---------------------------------------------------------------------------
+  // Chip 1 sends its fragment of each trigger at once, so the event waits on
+  // chip 0 when its lock falls. Chip 0 sends no idle words of its own, and a
+  // forced word or the fall is placed in an exact cycle once its queue is
+  // empty. The lock rises again 200 cycles later.
+  localparam int LOCK_LOW = 200;
+
+  longint lock_links;
+  longint lock_matches;
+  longint lock_closed;
+  longint lock_waits;
+
+  task lock_setup();
+    start(1, 20000, 16, 8'h03);
+    manual_chips();
+    env.chips[0].idle_fill = 1'b0;
+  endtask
+
+  task lock_event(int id, int window = 1);
+    send_triggers(id, 1);
+    fragment(1, id, window, 2);
+    wait_chips_idle(20);
+    lock_links   = env.sb.outcome_seen[OUT_LINK];
+    lock_matches = env.sb.outcome_seen[OUT_MATCH];
+    lock_closed  = env.sb.lock_blocks;
+    lock_waits   = env.model.cover_lock_wait;
+  endtask
+
+  // The event is delivered, and chip 0's block is as named: a fragment
+  // closed by the fall (LINK), an empty LINK block, or a fragment closed
+  // before the fall (plain).
+  task lock_result(string name, string block);
+    longint start;
+    start = env.cycle;
+    env.wait_until(env.chips[0].lock_until + 16);
+    while (!env.sb.all_compared() && env.cycle - start < 100_000) env.wait_cycles(8);
+    if (env.model.cover_lock_wait != lock_waits + 1)
+      env.fail($sformatf("%s: the lock fell with no event waiting on the chip", name));
+    case (block)
+      "LINK": if (env.sb.lock_blocks != lock_closed + 1)
+        env.fail($sformatf("%s: no fragment closed by the fall delivered as the block", name));
+      "empty": if (env.sb.outcome_seen[OUT_LINK] != lock_links + 1)
+        env.fail($sformatf("%s: no empty LINK block delivered", name));
+      default: if (env.sb.outcome_seen[OUT_MATCH] != lock_matches + 2 || env.sb.lock_blocks != lock_closed)
+        env.fail($sformatf("%s: chip 0's fragment not delivered as its block without LINK", name));
+    endcase
+  endtask
+
+  // A fragment open at the fall, after its header, after a record and in the
+  // second crossing of a window of 3.
+  task lock_open_test();
+    lock_setup();
+    for (int k = 0; k < 3; k++) begin
+      lock_event(10 + k);
+      env.chips[0].push(chip_header_word(HDR_TRIGGER, 200 + 4 * k, 10 + k, 0), 1'b1);
+      repeat (k) env.chips[0].push(32'(rng.next()), 1'b0);
+      wait_chips_idle(0);
+      env.chips[0].lock_low(env.cycle + 3 + k, LOCK_LOW);
+      lock_result($sformatf("open fragment %0d", k), "LINK");
+    end
+    env.configure(3, 20000, 16);
+    lock_event(13, 3);
+    fragment(0, 13, 1, 3, 0, 300);
+    env.chips[0].push(chip_header_word(HDR_TRIGGER, 301, 13, 1), 1'b1);
+    env.chips[0].push(32'(rng.next()), 1'b0);
+    wait_chips_idle(0);
+    env.chips[0].lock_low(env.cycle + 4, LOCK_LOW);
+    lock_result("open fragment in its second crossing", "LINK");
+  endtask
+
+  // No fragment open at the fall: right after a fragment of an earlier
+  // trigger closed, and long after.
+  task lock_idle_test();
+    lock_setup();
+    lock_event(20);
+    env.chips[0].lock_low(env.cycle + 5, LOCK_LOW);
+    lock_result("no fragment", "empty");
+    lock_event(21);
+    fragment(0, 21, 1, 2);
+    env.chips[0].push_idles(16);
+    lock_event(22);
+    env.chips[0].lock_low(env.cycle + 1, LOCK_LOW);
+    lock_result("no fragment after a close", "empty");
+  endtask
+
+  // The word that closes a fragment one cycle before the fall and in the
+  // cycle of the fall, and a lone type-3 header one cycle before it.
+  task lock_close_test();
+    longint at;
+    lock_setup();
+    for (int k = 0; k < 2; k++) begin
+      lock_event(30 + k);
+      fragment(0, 30 + k, 1, 2, 0, 400 + k);
+      env.chips[0].push_idles(15);
+      wait_chips_idle(0);
+      at = env.cycle + 8;
+      env.chips[0].word_at(at, 32'h0, 1'b1);
+      env.chips[0].lock_low(at + 1 - k, LOCK_LOW);
+      lock_result($sformatf("idle close %0d cycle before the fall", 1 - k), k == 0 ? "plain" : "LINK");
+    end
+    lock_event(32);
+    at = env.cycle + 8;
+    env.chips[0].word_at(at, chip_header_word(HDR_TIMEOUT, 500, 32, 0), 1'b1);
+    env.chips[0].lock_low(at + 1, LOCK_LOW);
+    lock_result("type-3 header one cycle before the fall", "plain");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // CHIP_EN under traffic
   // ---------------------------------------------------------------------------
   // A CHIP_EN write is kept clear of the cycles in which an event may start,
@@ -852,6 +965,10 @@ class dmp_mc_tests;
     overflows = 0;
     foreach (env.model.chips[c]) foreach (env.model.chips[c].worlds[w])
       if (w == 0) overflows += env.model.chips[c].worlds[w].count[CNT_TRUNCATED].total;
+    // the trigger queue must never fill at the rated load
+    if (env.level_reads == 0 || env.level_highest >= MC_TRIG_DEPTH)
+      env.fail($sformatf("trigger queue highest level %0d of %0d over %0d STATUS reads", env.level_highest,
+                         MC_TRIG_DEPTH, env.level_reads));
     errors = env.sb.errors + env.env_errors();
     met    = errors == 0 && env.sb.records_checked >= lossless_records && overflows == 0;
     $display("TARGET Lossless: %0d errors over %0d events and %0d records, %0d chip buffer overflows (limit 0 errors, %0d records) %s",

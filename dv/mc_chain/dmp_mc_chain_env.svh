@@ -7,7 +7,7 @@ class dmp_mc_chain_env;
   localparam int     LATENCY          = 400;
   localparam int     WINDOW           = 3;
   localparam int     IDLE_CLOSE       = 16;
-  localparam int     EVENT_TIMEOUT    = 3840;
+  localparam int     EVENT_TIMEOUT    = MC_TIMEOUT_RESET;
   localparam int     CYCLES_PER_BC    = 12;
   localparam int     BCID_MOD         = 4096;
   localparam real    SECTOR_RATE      = 70.0e6;
@@ -190,6 +190,7 @@ class dmp_mc_chain_env;
     mc.wait_until(mc.reset_to + 16);
     mc.configure(WINDOW, EVENT_TIMEOUT, IDLE_CLOSE);
     mc.enable(8'hFF);
+    mc.status_poll = 1'b1;
 
     foreach (eoc[k]) begin
       eoc[k].check_id();
@@ -330,6 +331,11 @@ class dmp_mc_chain_env;
     if (mc.model.accepted != triggers_sent || mc.sb.events_checked != triggers_sent)
       fail($sformatf("%0d triggers sent, %0d accepted by the concentrator, %0d events checked", triggers_sent,
                      mc.model.accepted, mc.sb.events_checked));
+
+    // the trigger queue's level, from STATUS.TRIG_LEVEL, must stay below full
+    if (mc.level_reads == 0 || mc.level_highest >= MC_TRIG_DEPTH)
+      fail($sformatf("trigger queue highest level %0d of %0d over %0d STATUS reads", mc.level_highest, MC_TRIG_DEPTH,
+                     mc.level_reads));
 
     // every chip counts one crossing after the same BC reset
     if (mc.sb.flags_seen[FLAG_BCID] != 0)
