@@ -176,6 +176,8 @@ module dmp_tt_regfile
   tt_cfg_t                                                   cfg_r;
   tt_plane_cfg_t [     NUM_PLANES-1:0]                       plane_cfg_r;
   logic          [     NUM_PLANES-1:0]                       locked_r;
+  logic                                                      hold_r;
+  logic          [   FIFO_LEVEL_W-1:0]                       level_r;
   counter_t      [NUM_TRIG_COUNTS-1:0]                       trig_count;
   counter_t      [     NUM_PLANES-1:0][NUM_PLANE_COUNTS-1:0] plane_count;
 
@@ -224,8 +226,8 @@ module dmp_tt_regfile
       REG_DEADTIME:                         small_data = word_t'(cfg_r.deadtime);
       REG_STATUS: begin
         small_data[STATUS_LOCKED_LSB+:NUM_PLANES]       = locked_r;
-        small_data[STATUS_HOLD_BIT]                     = i_hold;
-        small_data[STATUS_FIFO_LEVEL_LSB+:FIFO_LEVEL_W] = i_fifo_level;
+        small_data[STATUS_HOLD_BIT]                     = hold_r;
+        small_data[STATUS_FIFO_LEVEL_LSB+:FIFO_LEVEL_W] = level_r;
       end
       REG_OFS_COL, REG_OFS_ROW, REG_OFS_BC: small_data = offset_data;
       default:                              small_data = '0;
@@ -382,12 +384,16 @@ module dmp_tt_regfile
   // ---------------------------------------------------------------------------
   // Requests and clears
   // ---------------------------------------------------------------------------
-  // Pulses in the completion cycle of their write
+  // Pulses in the completion cycle, registered from the select stage so that
+  // the bunch-crossing reset leaves a flop.
+  logic write_next;
   logic force_r;
   logic bc_rst_r;
   logic id_clear_r;
   logic trig_clear_r;
   logic plane_clear_r;
+
+  assign write_next = select_done && select_write && !refuse;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -397,11 +403,11 @@ module dmp_tt_regfile
       trig_clear_r  <= 1'b0;
       plane_clear_r <= 1'b0;
     end else begin
-      force_r       <= write_fire && (resp_reg_r == REG_TRIG_FORCE);
-      bc_rst_r      <= write_fire && (resp_reg_r == REG_BC_RST);
-      id_clear_r    <= write_fire && (resp_reg_r == REG_CTRL) && write_data[CTRL_ID_CLEAR_BIT];
-      trig_clear_r  <= write_fire && (resp_reg_r == REG_TRIG_COUNT);
-      plane_clear_r <= write_fire && (resp_reg_r == REG_PLANE_COUNT);
+      force_r       <= write_next && (stage_reg_r == REG_TRIG_FORCE);
+      bc_rst_r      <= write_next && (stage_reg_r == REG_BC_RST);
+      id_clear_r    <= write_next && (stage_reg_r == REG_CTRL) && select_wdata[CTRL_ID_CLEAR_BIT];
+      trig_clear_r  <= write_next && (stage_reg_r == REG_TRIG_COUNT);
+      plane_clear_r <= write_next && (stage_reg_r == REG_PLANE_COUNT);
     end
   end
 
@@ -410,13 +416,18 @@ module dmp_tt_regfile
   assign o_id_clear = id_clear_r;
 
   // ---------------------------------------------------------------------------
-  // STATUS.LOCKED
+  // STATUS
   // ---------------------------------------------------------------------------
+  // Taken in the first cycle of the access phase
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       locked_r <= '0;
+      hold_r   <= 1'b0;
+      level_r  <= '0;
     end else begin
       locked_r <= i_plane_locked;
+      hold_r   <= i_hold;
+      level_r  <= i_fifo_level;
     end
   end
 
@@ -491,11 +502,13 @@ module dmp_tt_regfile
       write_fire
   ));
 
-  // the clear of the completion cycle still finds its counter's indices
-  a_clear_indices_held :
+  a_pulses_with_answer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (trig_clear_r || plane_clear_r) |-> !select_done && $stable(
-      {resp_reg_r, resp_plane_r, resp_trig_index_r, resp_plane_index_r}
+      (force_r || bc_rst_r || id_clear_r || trig_clear_r || plane_clear_r) |-> write_fire);
+
+  a_one_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {force_r, bc_rst_r, trig_clear_r, plane_clear_r}
   ));
 
   for (genvar f = 0; f < NUM_TRIG_COUNTS; f++) begin : g_trig_checks

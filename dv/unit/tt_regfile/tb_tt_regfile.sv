@@ -96,41 +96,46 @@ module tb_tt_regfile;
   // ---------------------------------------------------------------------------
   // Settings by register, counters with the value held in every cycle, and
   // the status inputs of every cycle.
-  int     m_enable;
-  int     m_use_error;
-  int     m_plane_en;
-  int     m_min_planes;
-  int     m_road_x;
-  int     m_road_y;
-  int     m_window;
-  int     m_trig_delay;
-  int     m_deadtime;
-  int     m_ofs_col            [     NUM_PLANES];
-  int     m_ofs_row            [     NUM_PLANES];
-  int     m_ofs_bc             [     NUM_PLANES];
+  int m_enable;
+  int m_use_error;
+  int m_plane_en;
+  int m_min_planes;
+  int m_road_x;
+  int m_road_y;
+  int m_window;
+  int m_trig_delay;
+  int m_deadtime;
+  int m_ofs_col[NUM_PLANES];
+  int m_ofs_row[NUM_PLANES];
+  int m_ofs_bc[NUM_PLANES];
 
-  longint m_trig               [NUM_TRIG_COUNTS];
-  longint m_plane              [     NUM_PLANES] [NUM_PLANE_COUNTS];
-  longint h_trig               [        HISTORY] [ NUM_TRIG_COUNTS];
-  longint h_plane              [        HISTORY] [      NUM_PLANES] [NUM_PLANE_COUNTS];
-  int     h_locked             [        HISTORY];
-  int     h_hold               [        HISTORY];
-  int     h_level              [        HISTORY];
+  longint m_trig[NUM_TRIG_COUNTS];
+  longint m_plane[NUM_PLANES][NUM_PLANE_COUNTS];
+  longint h_trig[HISTORY][NUM_TRIG_COUNTS];
+  longint h_plane[HISTORY][NUM_PLANES][NUM_PLANE_COUNTS];
+  int h_locked[HISTORY];
+  int h_hold[HISTORY];
+  int h_level[HISTORY];
 
   // clears and pulses of the next completion cycle
   longint clear_cycle;
-  int     clear_trig;
-  int     clear_plane;
-  int     clear_index;
+  int clear_trig;
+  int clear_plane;
+  int clear_index;
   longint pulse_cycle;
-  int     pulse_kind;
+  int pulse_kind;
 
-  bit     release_reset = 1'b0;
-  int     event_permille;
-  int     n_reads;
-  int     n_writes;
-  int     n_refused;
-  int     n_saturated;
+  bit release_reset = 1'b0;
+  bit next_announce = 1'b0;
+  int next_kind;
+  int next_plane;
+  int next_index;
+  logic [APB_DATA_W-1:0] next_wdata;
+  int event_permille;
+  int n_reads;
+  int n_writes;
+  int n_refused;
+  int n_saturated;
 
   task automatic model_reset();
     tt_cfg_t reset_cfg;
@@ -246,8 +251,9 @@ module tb_tt_regfile;
     first = cycle;
     do @(negedge clk); while (!pready);
     answer = cycle;
-    rdata  = prdata;
-    error  = pslverr;
+    if (next_announce) announce_write(answer);
+    rdata = prdata;
+    error = pslverr;
     @(negedge clk);
     psel    = 1'b0;
     penable = 1'b0;
@@ -330,7 +336,8 @@ module tb_tt_regfile;
       R_TRIG_DELAY: return 32'(m_trig_delay);
       R_DEADTIME: return 32'(m_deadtime);
       R_STATUS:
-      return 32'(h_locked[int'(first%HISTORY)] | (h_hold[slot] << 8) | (h_level[slot] << 16));
+      return 32'(h_locked[int'(first % HISTORY)] | (h_hold[int'(first % HISTORY)] << 8) |
+                 (h_level[int'(first % HISTORY)] << 16));
       R_TRIG_COUNT: return 32'(h_trig[slot][index]);
       R_PLANE_COUNT: return 32'(h_plane[slot][plane][index]);
       R_OFS_COL: return 32'(sign_extend(m_ofs_col[plane], 10));
@@ -340,18 +347,46 @@ module tb_tt_regfile;
     endcase
   endfunction
 
-  // the settings change at the end of the answering cycle
-  task automatic apply_write(reg_e kind, int plane, int index, logic [APB_DATA_W-1:0] wdata,
-                             longint answer);
+  // Pulses and counter clears of a write act in its completion cycle.
+  task automatic announce_write(longint answer);
+    case (next_kind)
+      R_CTRL: begin
+        if (next_wdata[2]) begin
+          pulse_cycle = answer;
+          pulse_kind  = 2;
+        end
+      end
+      R_TRIG_FORCE: begin
+        pulse_cycle = answer;
+        pulse_kind  = 0;
+      end
+      R_BC_RST: begin
+        pulse_cycle = answer;
+        pulse_kind  = 1;
+      end
+      R_TRIG_COUNT: begin
+        clear_cycle = answer;
+        clear_trig  = 1;
+        clear_plane = 0;
+        clear_index = next_index;
+      end
+      R_PLANE_COUNT: begin
+        clear_cycle = answer;
+        clear_trig  = 0;
+        clear_plane = 1;
+        clear_index = next_plane * 16 + next_index;
+      end
+      default: ;
+    endcase
+  endtask
+
+  // the settings change at the end of the completion cycle
+  task automatic apply_write(reg_e kind, int plane, int index, logic [APB_DATA_W-1:0] wdata);
     case (kind)
       R_CTRL: begin
         m_enable    = int'(wdata[0]);
         m_use_error = int'(wdata[1]);
         m_plane_en  = int'(wdata[15:8]) & ((1 << NUM_PLANES) - 1);
-        if (wdata[2]) begin
-          pulse_cycle = answer + 1;
-          pulse_kind  = 2;
-        end
       end
       R_COINC: begin
         m_min_planes = int'(wdata[3:0]);
@@ -361,29 +396,9 @@ module tb_tt_regfile;
       end
       R_TRIG_DELAY: m_trig_delay = int'(wdata[6:0]);
       R_DEADTIME: m_deadtime = int'(wdata[7:0]);
-      R_TRIG_FORCE: begin
-        pulse_cycle = answer + 1;
-        pulse_kind  = 0;
-      end
-      R_BC_RST: begin
-        pulse_cycle = answer + 1;
-        pulse_kind  = 1;
-      end
       R_OFS_COL: m_ofs_col[plane] = int'(wdata[9:0]);
       R_OFS_ROW: m_ofs_row[plane] = int'(wdata[8:0]);
       R_OFS_BC: m_ofs_bc[plane] = int'(wdata[5:0]);
-      R_TRIG_COUNT: begin
-        clear_cycle = answer + 1;
-        clear_trig  = 1;
-        clear_plane = 0;
-        clear_index = index;
-      end
-      R_PLANE_COUNT: begin
-        clear_cycle = answer + 1;
-        clear_trig  = 0;
-        clear_plane = 1;
-        clear_index = plane * 16 + index;
-      end
       default: ;
     endcase
   endtask
@@ -400,15 +415,20 @@ module tb_tt_regfile;
     int                      index;
     bit                      refuse;
 
-    kind   = decode(addr, plane, index);
-    refuse = (kind == R_NONE) || (write && refused(kind, wdata));
+    kind          = decode(addr, plane, index);
+    refuse        = (kind == R_NONE) || (write && refused(kind, wdata));
+    next_announce = write && !refuse;
+    next_kind     = kind;
+    next_plane    = plane;
+    next_index    = index;
+    next_wdata    = wdata;
     access (write, addr, wdata, rdata, error, first, answer);
     if (error != refuse)
       fail($sformatf("%s %05h data %08h: pslverr %0b", write ? "write" : "read", addr, wdata, error
            ));
     if (write) begin
       n_writes++;
-      if (!refuse && rst_n) apply_write(kind, plane, index, wdata, answer);
+      if (!refuse && rst_n) apply_write(kind, plane, index, wdata);
     end else if (!refuse) begin
       logic [APB_DATA_W-1:0] expected;
       n_reads++;
