@@ -189,7 +189,7 @@ the first check that drops it, and a dropped word has no other effect.
    idle word                             ignored                        none
    ===================================== ============================== ===================
 
-Only words that are not ignored enter the rate check. The first such word
+Only words that are not ignored enter the rate check, idle words included. The first such word
 after reset always passes it. The history of the rate check is kept across a
 disable, a loss of lock and a bunch-crossing reset.
 
@@ -208,8 +208,8 @@ four.
    =================== ========================================= =================
    type-1 header       closes the open map (section 4.6) and     HEADERS, LATE_MAPS
                        is checked as in section 4.5, in any mode or SPAN_MAPS
-   type-2 or type-3    mode PROTOCOL, open map kept              PROTOCOL
-   header
+   type-2 or type-3    mode PROTOCOL from any mode, open map     PROTOCOL
+   header              kept
    record in TAKE      bins ORed into the open map (4.7)         RECORDS
    record in RESYNC    discarded                                 RESYNC
    record in LATE      discarded                                 LATE_RECORDS
@@ -258,10 +258,10 @@ close writes nothing, in cycle 0 of crossing *N* in two cases:
 
 * a decision of *X* starts in that cycle and the map's crossing is *X*,
   because that is the last decision to read it;
-* the map's crossing is *N* + 16, which is the crossing whose ring slot is
-  cleared in that cycle (section 5.1), so that a map left open through a
-  quiet beam, or never decided after a setting change, cannot come round
-  4,096 crossings later.
+* the map's crossing is *N* - 97, older than any decision can read because
+  TRIG_DELAY is at most 96, so that a map left open through a quiet beam, or
+  never decided after TRIG_DELAY was lowered, can neither be written into
+  the slot of a live crossing nor come round 4,096 crossings later.
 
 A record that acts in the cycle of its crossing's retirement or later is
 late. The retirement of the open map in mode TAKE sets mode LATE, so the
@@ -298,7 +298,8 @@ valid bit per slot is kept in flops. The valid bit of slot *s* is cleared:
 
 * in cycle 0 of every crossing *N*, for *s* = (*N* + 16) mod 128, in every
   plane, enabled or not;
-* in cycle 2 of a decision of *X*, for the slot of *X*, after its last read;
+* in cycle 2 of a decision of *X*, for the slot of *X*, after its last read,
+  in every plane, enabled or not;
 * in the cycle of a bunch-crossing reset, for every slot;
 * by reset.
 
@@ -621,9 +622,8 @@ PLANE_COUNT from 0 to 9 (section 11.2). Higher *f* are unmapped.
 
 Every counter is 32 bits and saturates at 0xFFFFFFFF. Any write clears it in
 its completion cycle, and an event stepping in that cycle is not counted. A
-read of a counter or of STATUS returns the value held in the second cycle of
-its access phase. It counts the events that step up to and including the
-first cycle of the access phase, and none of the three cycles after.
+read of a counter counts the events that step up to and including the first
+cycle of its access phase, and none of the three cycles after.
 A read of STATUS returns the state of the first cycle of its access phase:
 LOCKED is ``i_plane_locked`` at the port in that cycle, HOLD is high when that
 cycle is in the hold (the reset cycle included), and FIFO_LEVEL is the number
