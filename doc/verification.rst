@@ -948,38 +948,59 @@ a miss fails the test. The results of seed 1 are listed below, from
 ----------------
 
 The concentrator's runs print the cover points below as ``cover:`` lines,
-counted by the environment and the model.
+counted by the environment, the model and the link testbench, and the
+coverage run checks that each is hit.
 
 .. table:: Concentrator cover points
 
-   ====================== ===================================================== ==============
-   Cover point            Counted when                                          Test
-   ====================== ===================================================== ==============
-   mc_id_stale            a stale fragment is discarded                         mc_id_cases
-   mc_id_drop_discard     a drop entry not queued is discarded                  mc_id_cases
-   mc_id_match            a fragment becomes a block                            every test
-   mc_id_missing          a block is flagged MISSING                            mc_id_cases
-   mc_id_drop_leaves      a drop entry of the event's trigger gives TRUNCATED   mc_id_cases
-   mc_id_drop_stays       a drop entry of a later trigger gives TRUNCATED       mc_id_cases
-   mc_id_link             a block is flagged LINK for a chip without lock       mc_id_cases
-   mc_id_late             a block is flagged LATE                               mc_id_cases
-   mc_id_wait             the merge waits for a chip before deciding            mc_id_cases
-   mc_flag_stale          a delivered block carries STALE                       mc_id_cases
-   mc_flag_missing        a delivered block carries MISSING                     mc_id_cases
-   mc_flag_late           a delivered block carries LATE                        mc_id_cases
-   mc_flag_link           a delivered block carries LINK                        mc_id_cases
-   mc_flag_truncated      a delivered block carries TRUNCATED                   mc_buffer_full
-   mc_flag_bcid           a delivered block carries BCID                        mc_type3
-   mc_flag_format         a delivered block carries FORMAT                      mc_errors
-   mc_flag_corrupt        a delivered block carries CORRUPT                     mc_errors
-   mc_flag_chip_timeout   a delivered block carries CHIP_TIMEOUT                mc_type3
-   mc_trig_lost           a delivered event carries TRIG_LOST                   mc_trig_full
-   mc_buffer_full         a fragment is dropped at a full chip buffer           mc_buffer_full
-   mc_desc_queue_full     a fragment is dropped at a full descriptor queue      mc_id_cases
-   mc_trig_queue_full     a trigger is lost at a full trigger queue             mc_trig_full
-   mc_trig_duplicate      a trigger is lost on a queued ID                      mc_trig_full
-   mc_chip_flush          a chip left out of an event loses queued entries      mc_chip_en
-   ====================== ===================================================== ==============
+   ======================== ======================================================= =============================
+   Cover point              Counted when                                            Test
+   ======================== ======================================================= =============================
+   mc_id_stale              a stale fragment is discarded                           mc_id_cases
+   mc_id_drop_discard       a drop entry not queued is discarded                    mc_id_cases
+   mc_id_match              a fragment becomes a block                              every test
+   mc_id_missing            a block is flagged MISSING                              mc_id_cases
+   mc_id_drop_leaves        a drop entry of the event's trigger gives TRUNCATED     mc_id_cases
+   mc_id_drop_stays         a drop entry of a later trigger gives TRUNCATED         mc_id_cases
+   mc_id_link               a block is flagged LINK for a chip that is down         mc_id_cases
+   mc_id_late               a block is flagged LATE                                 mc_id_cases
+   mc_id_wait               the merge waits for a chip before deciding              mc_id_cases
+   mc_flag_stale            a delivered block carries STALE                         mc_id_cases
+   mc_flag_missing          a delivered block carries MISSING                       mc_id_cases
+   mc_flag_late             a delivered block carries LATE                          mc_id_cases
+   mc_flag_link             a delivered block carries LINK                          mc_id_cases
+   mc_flag_truncated        a delivered block carries TRUNCATED                     mc_buffer_full
+   mc_flag_bcid             a delivered block carries BCID                          mc_type3
+   mc_flag_format           a delivered block carries FORMAT                        mc_errors
+   mc_flag_corrupt          a delivered block carries CORRUPT                       mc_errors
+   mc_flag_chip_timeout     a delivered block carries CHIP_TIMEOUT                  mc_type3
+   mc_trig_lost             a delivered event carries TRIG_LOST                     mc_trig_full
+   mc_buffer_full           a fragment is dropped at a full chip buffer             mc_buffer_full
+   mc_desc_queue_full       a fragment is dropped at a full descriptor queue        mc_id_cases
+   mc_trig_queue_full       a trigger is lost at a full trigger queue               mc_trig_full
+   mc_trig_duplicate        a trigger is lost on a queued ID                        mc_trig_full
+   mc_chip_flush            a chip left out of an event loses queued entries        mc_chip_en
+   mc_drop_entry_renamed    a drop entry takes the ID of a later dropped fragment   mc_id_cases
+   mc_timeout_ends_fragment a type-3 header ends the open fragment of its ID        mc_type3
+   mc_idle_close            a fragment closes after IDLE_CLOSE idle words           mc_idle_close
+   mc_lock_close            a loss of lock closes an open fragment                  mc_lock_open
+   mc_lock_wait             the lock falls while an event waits on the chip         mc_lock_open
+   mc_lock_block            a fragment closed by a loss of lock is delivered as its mc_lock_open
+                            chip's block
+   mc_maybe_drop            a fragment may have met a full buffer, settled later    mc_reset
+   mc_link_nak_in_replay    a NAK is accepted during a replay                       mc_link_top_nak_in_replay
+   mc_link_ack_in_replay    an ACK releases frames during a replay                  mc_link_top_ack_in_replay
+   mc_link_timeout_rewind   sending rewinds after REPLAY_TIMEOUT                    mc_link_top_lost_acks
+   mc_link_restart_repeat   a RESTART frame is sent again                           mc_link_top_lost_restart
+   mc_link_window_full      LINK_WINDOW frames are unacknowledged                   mc_link_top_window
+   mc_link_link_fail        REPLAY_LIMIT rewinds in a row set LINK_FAIL             mc_link_top_replay_limit
+   mc_link_return_ignored   a good return word is ignored and counted               mc_link_top_returns
+   mc_link_return_bad       a return word has a bad CRC or ``i_ret_error``          mc_link_top_returns
+   mc_link_cut_frame        a reset cuts a frame on the uplink                      mc_link_top_reset_midframe
+   mc_link_quiet_return     a return word arrives in the quiet time                 mc_link_top_reset_inflight
+   mc_link_restart_ack_up   a RESTART acknowledgement arrives once the link is up   mc_link_top_stale_restart_ack
+   mc_link_seq_wrap         a new data frame takes SEQ 0 after 255                  mc_link_top_basic
+   ======================== ======================================================= =============================
 
 8.6 Chained Test
 ----------------
