@@ -32,9 +32,19 @@ class dmp_mc_env;
   // i_chip_locked of the last cycles, for STATUS.LOCKED
   bit [7:0]    locked_history[4];
 
+  // Chip counter reads and clears wait, in order, until every merge step of
+  // the chip that they may count is known to the model.
+  bit          count_clear[$];
+  int          count_chip[$];
+  int          count_field[$];
+  longint      count_x[$];
+  int unsigned count_data[$];
+  bit          count_strict[$];
+
   // register reads
   longint      reads_exact;
   longint      reads_bounded;
+  longint      reads_cut;
   longint      level_reads;
   int          level_highest;
   longint      level_highest_cycle;
@@ -173,7 +183,7 @@ class dmp_mc_env;
     int unsigned addr;
     addr = request.addr;
     if (addr >= MC_ADDR_CHIP_COUNT) begin
-      model.chip_count_clear((addr - MC_ADDR_CHIP_COUNT) / 'h40, ((addr - MC_ADDR_CHIP_COUNT) % 'h40) / 4, cycle);
+      count_later(1'b1, (addr - MC_ADDR_CHIP_COUNT) / 'h40, ((addr - MC_ADDR_CHIP_COUNT) % 'h40) / 4, cycle, 0);
       return;
     end
     if (addr == link_count_addr(MC_LINK_TRIG_LOST)) begin
@@ -210,11 +220,41 @@ class dmp_mc_env;
       int f;
       c = (addr - MC_ADDR_CHIP_COUNT) / 'h40;
       f = ((addr - MC_ADDR_CHIP_COUNT) % 'h40) / 4;
-      count_read($sformatf("CHIP_COUNT[%0d] %s", c, chip_counter_name(f)), x, data, c, f);
+      count_later(1'b0, c, f, x, data);
     end else if (addr == link_count_addr(MC_LINK_TRIG_LOST)) begin
       count_read("LINK_COUNT[6] TRIG_LOST", x, data, -1, 0);
     end else begin
       uplink.read_answered(x, addr, data);
+    end
+  endfunction
+
+  function void count_later(bit clear, int c, int f, longint x, int unsigned data);
+    count_clear.push_back(clear);
+    count_chip.push_back(c);
+    count_field.push_back(f);
+    count_x.push_back(x);
+    count_data.push_back(data);
+    count_strict.push_back(strict_counters);
+  endfunction
+
+  function void count_settle();
+    while (count_x.size() > 0 && model.counts_known(count_chip[0], count_x[0] + 1)) begin
+      if (count_clear[0]) begin
+        model.chip_count_clear(count_chip[0], count_field[0], count_x[0]);
+      end else begin
+        bit strict;
+        strict          = strict_counters;
+        strict_counters = count_strict[0];
+        count_read($sformatf("CHIP_COUNT[%0d] %s", count_chip[0], chip_counter_name(count_field[0])),
+                   count_x[0], count_data[0], count_chip[0], count_field[0]);
+        strict_counters = strict;
+      end
+      void'(count_clear.pop_front());
+      void'(count_chip.pop_front());
+      void'(count_field.pop_front());
+      void'(count_x.pop_front());
+      void'(count_data.pop_front());
+      void'(count_strict.pop_front());
     end
   endfunction
 
@@ -282,6 +322,14 @@ class dmp_mc_env;
     if (!rst_n) begin
       if (cycle_out > 0 || cycle == 0) begin
         resets++;
+        count_settle();
+        reads_cut += count_x.size();
+        count_clear.delete();
+        count_chip.delete();
+        count_field.delete();
+        count_x.delete();
+        count_data.delete();
+        count_strict.delete();
         model.reset(cycle);
         reset_registers();
       end
@@ -302,6 +350,7 @@ class dmp_mc_env;
 
     answered = apb.sample(vif, cycle, rst_n);
     if (answered != null) register_answered(answered);
+    count_settle();
     sb.step(cycle, uplink);
 
     if (cfg_due) begin
@@ -458,8 +507,8 @@ class dmp_mc_env;
              sb.undecided_resolved, model.claims_refuted, model.worlds_total());
     $display("env: fragments that may have met a full buffer %0d, settled by counter reads %0d, at the merge %0d",
              model.maybe_fragments, model.maybe_read, model.maybe_split);
-    $display("env: counter reads exact %0d, bounded %0d, STATUS reads %0d, APB reads %0d writes %0d refused %0d",
-             reads_exact, reads_bounded, level_reads, apb.reads, apb.writes, apb.refused);
+    $display("env: counter reads exact %0d, bounded %0d, left unchecked by a reset %0d, STATUS reads %0d, APB reads %0d writes %0d refused %0d",
+             reads_exact, reads_bounded, reads_cut, level_reads, apb.reads, apb.writes, apb.refused);
     level_report();
     monitor_report();
     uplink.report();

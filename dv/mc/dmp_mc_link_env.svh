@@ -3,7 +3,8 @@
 // =============================================================================
 
 class dmp_mc_link extends dmp_mc_uplink_end;
-  // reads of counters and STATUS are checked only this long after any step
+  // Reads are checked this long after their cycle, once every step they may
+  // count is known. STATUS is checked only this long after any step.
   localparam int     STEADY_CYCLES = 64;
 
   dmp_mc_link_rng      rng;
@@ -21,11 +22,17 @@ class dmp_mc_link extends dmp_mc_uplink_end;
   longint            last_word_cycle;
   longint            reads_checked;
   longint            reads_unchecked;
+  longint            counts_exact;
+  longint            counts_bounded;
 
-  // reads waiting until the cycles after them are known
+  // reads waiting until the cycles after them are known, STATUS and
+  // counters apart
   longint            read_x[$];
   int unsigned       read_addr[$];
   int unsigned       read_data[$];
+  longint            count_x[$];
+  int unsigned       count_addr[$];
+  int unsigned       count_data[$];
   int                failures;
 
   function new(longint seed);
@@ -70,6 +77,9 @@ class dmp_mc_link extends dmp_mc_uplink_end;
       read_x.delete();
       read_addr.delete();
       read_data.delete();
+      count_x.delete();
+      count_addr.delete();
+      count_data.delete();
     end else begin
       cycle_out++;
     end
@@ -86,6 +96,12 @@ class dmp_mc_link extends dmp_mc_uplink_end;
       void'(read_addr.pop_front());
       void'(read_data.pop_front());
     end
+    while (count_x.size() > 0 && count_x[0] + STEADY_CYCLES <= cycle && output_moved(count_x[0])) begin
+      check_count(count_x[0], count_addr[0], count_data[0]);
+      void'(count_x.pop_front());
+      void'(count_addr.pop_front());
+      void'(count_data.pop_front());
+    end
     while (restart_marks.size() < receiver.restart_marks.size())
       restart_marks.push_back(receiver.restart_marks[restart_marks.size()]);
   endfunction
@@ -95,16 +111,43 @@ class dmp_mc_link extends dmp_mc_uplink_end;
   // ---------------------------------------------------------------------------
   virtual function void written(longint cycle, int unsigned addr, int unsigned data);
     settings.written(addr, data);
-    model.written(addr, data);
+    model.written(cycle, addr, data);
   endfunction
 
-  // Counters and STATUS are checked when the link has been still around the
-  // counted cycle, because the datasheet fixes no cycle for the sender's own
-  // steps. A read in the first cycles after reset is left out too.
+  // A frame read by cycle x is offered before the output next stands empty
+  // or offers a CRC word more than the read lead after x.
+  function bit output_moved(longint x);
+    longint busy_from;
+    busy_from = sink.last_crc_offer > sink.last_low_cycle ? sink.last_crc_offer : sink.last_low_cycle;
+    return busy_from > x + dmp_mc_link_model::OFFER_LEAD;
+  endfunction
+
+  // Counters are checked in every cycle against the steps each read may
+  // count. STATUS is checked when the link has been still around the read,
+  // and a read in the first cycles after reset is left out.
   virtual function void read_answered(longint x, int unsigned addr, int unsigned data);
+    if (addr >= LINK_ADDR_COUNT && addr < LINK_ADDR_COUNT + 4 * (LINK_COUNTERS - 1)) begin
+      count_x.push_back(x);
+      count_addr.push_back(addr);
+      count_data.push_back(data);
+      return;
+    end
     read_x.push_back(x);
     read_addr.push_back(addr);
     read_data.push_back(data);
+  endfunction
+
+  function void check_count(longint x, int unsigned addr, int unsigned data);
+    int     field;
+    longint sure;
+    longint possible;
+    field = (addr - LINK_ADDR_COUNT) / 4;
+    model.history[field].bounds(x, null, sure, possible);
+    if (sure == possible) counts_exact++;
+    else counts_bounded++;
+    if (longint'(data) < sure || longint'(data) > possible)
+      fail(x, $sformatf("LINK_COUNT %s reads %0d, %0d to %0d counted by this read", link_counter_name(field), data,
+                        sure, possible));
   endfunction
 
   function void check_read(longint x, int unsigned addr, int unsigned data);
@@ -120,14 +163,6 @@ class dmp_mc_link extends dmp_mc_uplink_end;
       if (int'(data[21:16]) != model.unacked() && sink.current == null && !sink.header_seen)
         fail(x, $sformatf("STATUS.UNACKED reads %0d, %0d frames sent and unacknowledged", data[21:16],
                           model.unacked()));
-      return;
-    end
-    if (addr >= LINK_ADDR_COUNT && addr < LINK_ADDR_COUNT + 4 * (LINK_COUNTERS - 1)) begin
-      int field;
-      field = (addr - LINK_ADDR_COUNT) / 4;
-      if (model.counter_wrong(field, data))
-        fail(x, $sformatf("LINK_COUNT %s reads %0d, %s expected", link_counter_name(field), data,
-                          model.range_text(field)));
     end
   endfunction
 
@@ -175,8 +210,8 @@ class dmp_mc_link extends dmp_mc_uplink_end;
     channel.report("link");
     receiver.report("link");
     model.report("link");
-    $display("link: counter and STATUS reads checked %0d, left out while the link stepped %0d", reads_checked,
-             reads_unchecked);
+    $display("link: counter reads exact %0d, bounded %0d, STATUS reads checked %0d, left out while the link stepped %0d",
+             counts_exact, counts_bounded, reads_checked, reads_unchecked);
     $display("cover: mc_link_nak_in_replay %0d mc_link_ack_in_replay %0d mc_link_timeout_rewind %0d",
              model.cover_nak_in_replay, model.cover_ack_in_replay, model.cover_timeout_rewind);
     $display("cover: mc_link_restart_repeat %0d mc_link_window_full %0d mc_link_link_fail %0d",

@@ -3,9 +3,11 @@
 // =============================================================================
 
 // The sender's state is rebuilt from the frames offered at the uplink and the
-// return words at i_ret. The datasheet fixes no cycle for the sender's own
-// steps, so every count is kept as a range: lo holds what surely happened and
-// hi what may have. A count is exact where the two meet.
+// return words at i_ret. Every count is kept as a range: lo holds what surely
+// happened and hi what may have. A count is exact where the two meet. Each
+// step is also kept with the reads that count it, in the cycle the datasheet
+// gives for its counter or, where it leaves the cycle open (the first read
+// of a frame, a RESTART repeat), a range of cycles.
 class dmp_mc_link_model;
   typedef enum {
     PHASE_QUIET,
@@ -43,6 +45,7 @@ class dmp_mc_link_model;
   // counters and STATUS bits
   longint count_lo[LINK_COUNTERS-1];
   longint count_hi[LINK_COUNTERS-1];
+  dmp_mc_counter history[LINK_COUNTERS-1];
   bit     fail_lo;
   bit     fail_hi;
   bit     up_lo;
@@ -91,9 +94,12 @@ class dmp_mc_link_model;
     return 1'b1;
   endfunction
 
-  function void count(int field, longint cycle, bit sure = 1'b1);
-    if (sure) count_lo[field]++;
+  // A read whose access phase begins in cycle x counts the step if x is at
+  // least lo, and for certain if x is at least hi.
+  function void count(int field, longint cycle, longint lo, longint hi);
+    count_lo[field]++;
     count_hi[field]++;
+    history[field].step(lo, hi);
     stepped(cycle);
   endfunction
 
@@ -115,6 +121,7 @@ class dmp_mc_link_model;
     foreach (count_lo[f]) begin
       count_lo[f] = 0;
       count_hi[f] = 0;
+      history[f]  = new(MC_LINK_COUNT_MAX);
     end
     unsure.delete();
   endfunction
@@ -139,8 +146,8 @@ class dmp_mc_link_model;
       if (phase == PHASE_UP) begin
         fail(cycle, "RESTART frame after its acknowledgement was taken");
       end else if (phase == PHASE_AWAIT) begin
-        count(LCNT_REPLAYS, cycle);
-        count(LCNT_TIMEOUTS, cycle);
+        count(LCNT_REPLAYS, cycle, read_from, cycle - 2);
+        count(LCNT_TIMEOUTS, cycle, read_from - STEP_LATENCY, cycle - 2);
         cover_restart_repeat++;
       end
       phase = PHASE_AWAIT;
@@ -156,7 +163,7 @@ class dmp_mc_link_model;
       // unacknowledged from the first read, some cycles before the offer
       if (unacked() == 0) start_timer(read_from, cycle);
       next_new = seq_add(next_new, 1);
-      count(LCNT_FRAMES, cycle);
+      count(LCNT_FRAMES, cycle, read_from, cycle - 2);
       replaying = 1'b0;
       if (unacked() > settings.window_bound)
         fail(cycle, $sformatf("data frame SEQ %0d makes %0d frames unacknowledged, LINK_WINDOW %0d",
@@ -166,7 +173,7 @@ class dmp_mc_link_model;
       return FRAME_NEW;
     end
     if (seq_distance(seq, next_new) >= 1 && seq_distance(seq, next_new) < LINK_SLOTS) begin
-      count(LCNT_REPLAYS, cycle);
+      count(LCNT_REPLAYS, cycle, read_from, cycle - 2);
       replaying = seq_add(seq, 1) != next_new;
       if (seq_distance(released, seq) == 0 || seq_distance(released, seq) > unacked()) released_again(cycle, seq);
       return FRAME_REPLAY;
@@ -207,7 +214,7 @@ class dmp_mc_link_model;
   endfunction
 
   function void ignored(longint cycle);
-    count(LCNT_IGNORED, cycle);
+    count(LCNT_IGNORED, cycle, cycle + 1, cycle + 1);
     cover_return_ignored++;
   endfunction
 
@@ -218,7 +225,7 @@ class dmp_mc_link_model;
 
     stepped(cycle);
     if (error || !return_crc_good(word)) begin
-      count(LCNT_BAD_RETURNS, cycle);
+      count(LCNT_BAD_RETURNS, cycle, cycle + 1, cycle + 1);
       cover_return_bad++;
       return;
     end
@@ -256,7 +263,7 @@ class dmp_mc_link_model;
       end
       RET_TYPE_NAK: begin
         if (distance >= 1 && distance <= outstanding) begin
-          count(LCNT_NAKS, cycle);
+          count(LCNT_NAKS, cycle, cycle + 1, cycle + 1);
           if (replaying) cover_nak_in_replay++;
           if (distance > 1) begin
             released = seq_add(seq, -1);
@@ -287,10 +294,19 @@ class dmp_mc_link_model;
     release_cycle = cycle;
     release_grace = 1;
     if (unacked() > 0) start_timer(cycle, cycle + STEP_LATENCY);
-    else timer_running = 1'b0;
+    else stop_timer();
+  endfunction
+
+  // a timeout that may have come before the timer stopped stays possible
+  function void stop_timer();
+    if (timer_running && timeout_maybe)
+      history[LCNT_TIMEOUTS].step(timer_early + settings.replay_timeout - 1, MC_NEVER, -1, 1'b1);
+    timer_running = 1'b0;
+    timeout_maybe = 1'b0;
   endfunction
 
   function void start_timer(longint early, longint late);
+    stop_timer();
     timer_running = 1'b1;
     timer_early   = early;
     timer_late    = late;
@@ -312,6 +328,9 @@ class dmp_mc_link_model;
       fail_check(cycle);
     end
     if (cycle >= timer_late + settings.replay_timeout) begin
+      // the rewind comes in the REPLAY_TIMEOUT-th cycle of the run
+      if (!timeout_maybe) count_hi[LCNT_TIMEOUTS]++;
+      history[LCNT_TIMEOUTS].step(timer_early + settings.replay_timeout - 1, timer_late + settings.replay_timeout - 1);
       count_lo[LCNT_TIMEOUTS]++;
       rewinds_lo++;
       cover_timeout_rewind++;
@@ -340,7 +359,7 @@ class dmp_mc_link_model;
   // ---------------------------------------------------------------------------
   // Whether LINK_FAIL is set again by the rewinds after the REPLAY_LIMIT-th
   // is open, so a clear while they go on leaves a range.
-  function void written(int unsigned addr, int unsigned data);
+  function void written(longint cycle, int unsigned addr, int unsigned data);
     if (addr == LINK_ADDR_STATUS && data[0]) begin
       fail_lo = 1'b0;
       fail_hi = rewinds_hi >= settings.replay_limit;
@@ -349,6 +368,7 @@ class dmp_mc_link_model;
     if (addr >= LINK_ADDR_COUNT && addr < LINK_ADDR_COUNT + 4 * (LINK_COUNTERS - 1)) begin
       count_lo[(addr - LINK_ADDR_COUNT) / 4] = 0;
       count_hi[(addr - LINK_ADDR_COUNT) / 4] = 0;
+      history[(addr - LINK_ADDR_COUNT) / 4].clear(cycle, null);
     end
   endfunction
 

@@ -251,13 +251,13 @@ class dmp_mc_link_tests;
     longint      checked;
     wait_quiet();
     env.wait_cycles(2 * dmp_mc_link::STEADY_CYCLES);
-    checked = link.reads_checked;
+    checked = link.reads_checked + link.counts_exact;
     for (int f = 0; f < LINK_COUNTERS - 1; f++) read(LINK_ADDR_COUNT + 4 * f, value);
     read(LINK_ADDR_STATUS, value);
     env.wait_cycles(dmp_mc_link::STEADY_CYCLES + 8);
-    if (link.reads_checked != checked + LINK_COUNTERS)
-      fail($sformatf("%0d of %0d link register reads checked at rest", link.reads_checked - checked,
-                     LINK_COUNTERS));
+    if (link.reads_checked + link.counts_exact != checked + LINK_COUNTERS)
+      fail($sformatf("%0d of %0d link register reads checked exactly at rest",
+                     link.reads_checked + link.counts_exact - checked, LINK_COUNTERS));
   endtask
 
   // the model against what the test's own stimulus gives
@@ -778,7 +778,10 @@ class dmp_mc_link_tests;
     $display("link: ready %0d per mille, frames corrupted %0d and lost %0d, return words lost %0d, corrupted %0d and marked %0d, in 10^6",
              link.sink.ready_pm, link.channel.frame_corrupt_ppm, link.channel.frame_drop_ppm,
              link.channel.return_drop_ppm, link.channel.return_corrupt_ppm, link.channel.return_error_ppm);
-    traffic(250);
+    fork
+      traffic(250);
+      read_counters_under_traffic();
+    join
     env.drain();
     link.channel.frame_corrupt_ppm  = 0;
     link.channel.frame_drop_ppm     = 0;
@@ -787,6 +790,16 @@ class dmp_mc_link_tests;
     link.channel.return_error_ppm   = 0;
     link.sink.ready_pm              = 667;
     check_registers();
+  endtask
+
+  // a link counter read every 20 to 80 cycles while triggers are sent
+  task read_counters_under_traffic();
+    env.wait_cycles(16);
+    while (env.trig.busy() || env.trig.running) begin
+      if (!env.apb.busy())
+        void'(env.apb.post(1'b0, LINK_ADDR_COUNT + 4 * int'(link.rng.range(0, LINK_COUNTERS - 1)), 0));
+      env.wait_cycles(int'(link.rng.range(20, 80)));
+    end
   endtask
 
   // ---------------------------------------------------------------------------

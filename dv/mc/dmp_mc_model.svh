@@ -2005,6 +2005,16 @@ class dmp_mc_model;
     if (kept.size() > 0) chips[c].worlds = kept;
   endfunction
 
+  // every merge step of chip c up to cycle x applied in every world
+  function bit counts_known(int c, longint x);
+    foreach (chips[c].worlds[w]) begin
+      int next;
+      next = chips[c].worlds[w].next_event;
+      if (next < events.size() && event_s_lo(next) + 1 <= x) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   function void chip_count_clear(int c, int field, longint at);
     foreach (chips[c].worlds[w]) chips[c].worlds[w].count[field].clear(at, this);
   endfunction

@@ -194,7 +194,7 @@ class dmp_mc_tests;
     end else if (kind < 6) begin
       void'(env.apb.post(1'b0, MC_ADDR_STATUS, 0, start));
     end else if (kind < 7) begin
-      void'(env.apb.post(1'b0, link_count_addr(MC_LINK_TRIG_LOST), 0, start));
+      void'(env.apb.post(1'b0, link_count_addr(int'(rng.range(0, MC_LINK_COUNTERS - 1))), 0, start));
     end else if (kind < 8 && rng.chance(clear_pm)) begin
       void'(env.apb.post(1'b1, chip_count_addr(int'(rng.range(0, 7)), int'(rng.range(0, 9))), int'(rng.next()),
                          start));
