@@ -4,7 +4,6 @@
 
 import argparse
 import concurrent.futures
-import dataclasses
 import os
 import re
 import shlex
@@ -16,9 +15,6 @@ import time
 PASS_LINE = re.compile(r"^\s*TEST PASSED\s*$", re.MULTILINE)
 
 
-# -----------------------------------------------------------------------------
-# Test list
-# -----------------------------------------------------------------------------
 def arguments(description, jobs, timeout, timeout_help, test_list=True):
     parser = argparse.ArgumentParser(description=description)
     if test_list:
@@ -30,42 +26,28 @@ def arguments(description, jobs, timeout, timeout_help, test_list=True):
     return parser
 
 
-@dataclasses.dataclass(eq=False)
-class Test:
-    name: str
-    plusargs: list
-
-    @property
-    def seed(self):
-        for arg in self.plusargs:
-            if arg.startswith("+seed="):
-                return int(arg.split("=", 1)[1])
-        return 1
+def seed(plusargs):
+    return next((int(arg.split("=", 1)[1]) for arg in plusargs if arg.startswith("+seed=")), 1)
 
 
 def select(tests, only):
-    if not only:
-        return tests
     tests = [test for test in tests if re.search(only, test.name)]
     if not tests:
         sys.exit(f"no test matches {only}")
     return tests
 
 
-# -----------------------------------------------------------------------------
-# Processes
-# -----------------------------------------------------------------------------
 # The status is the exit status, None after a time-out, -1 where the command
-# could not start, or minus the signal that ended it.
-def run(command, log_path, timeout):
+# could not start, or minus the signal that ended it. Each command runs in a
+# process group of its own, so that a time-out also ends its children.
+def run(command, log_path, timeout, cwd=None):
     start = time.monotonic()
     with open(log_path, "w", encoding="utf-8") as log:
         log.write("$ " + shlex.join(command) + "\n")
         log.flush()
         try:
-            # A group of its own, so that a time-out also ends its children.
-            process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
-                                       start_new_session=True)
+            process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, start_new_session=True,
+                                       cwd=cwd)
             try:
                 status = process.wait(timeout=timeout)
             except subprocess.TimeoutExpired:
@@ -78,14 +60,19 @@ def run(command, log_path, timeout):
     return status, time.monotonic() - start
 
 
-def ended_early(status, timeout):
-    """Reason and cause where the run gave no exit status, else None."""
+def judge(status, text, timeout, error_line):
+    """Reason and cause of a failed run, or None for a pass."""
     if status is None:
         return f"time-out after {timeout} s", "timeout"
-    if status == -1:
-        return "could not start", "crash"
     if status < 0:
-        return f"crash (signal {-status})", "crash"
+        return ("could not start" if status == -1 else f"crash (signal {-status})"), "crash"
+    error = error_line.search(text)
+    if error:
+        return "error line: " + text[error.start():].splitlines()[0][:70], "fail"
+    if status != 0:
+        return f"exit status {status}", "nopass"
+    if not PASS_LINE.search(text):
+        return "no TEST PASSED line", "nopass"
     return None
 
 
@@ -94,16 +81,12 @@ def read_log(log_path):
         return log.read()
 
 
-# -----------------------------------------------------------------------------
-# Parallel runs
-# -----------------------------------------------------------------------------
 def run_all(jobs, calls, progress):
     """Runs each (function, argument..) on a pool and prints progress(result)
     as each one ends."""
     results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = [pool.submit(*call) for call in calls]
-        for future in concurrent.futures.as_completed(futures):
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
+        for future in concurrent.futures.as_completed([pool.submit(*call) for call in calls]):
             results.append(future.result())
             print(progress(results[-1]), flush=True)
     return results
