@@ -7,49 +7,56 @@ BUILDS       := large small
 BUILD_DIR    ?= build
 JOBS         ?= $(shell nproc)
 ONLY         ?=
-
-RTL_LIST_large := rtl/dmp_eoc_large.f
-RTL_LIST_small := rtl/dmp_eoc_small.f
-CF_TOP         := dmp_cluster_finder
-CF_LIST        := rtl/dmp_cluster_finder.f
-CF_SOURCES     := rtl/dmp_cluster_finder.sv $(wildcard rtl/dmp_cf_*.sv)
-MC_TOP         := dmp_concentrator
-MC_LIST        := rtl/dmp_concentrator.f
-MC_SOURCES     := rtl/dmp_concentrator.sv $(wildcard rtl/dmp_mc_*.sv)
-TT_TOP         := dmp_track_trigger
-TT_LIST        := rtl/dmp_track_trigger.f
-TT_SOURCES     := rtl/dmp_track_trigger.sv $(wildcard rtl/dmp_tt_*.sv)
-EOC_SOURCES    := $(filter-out $(CF_SOURCES) $(MC_SOURCES) $(TT_SOURCES),$(wildcard rtl/*.sv))
-MODEL_LIST     := rtl/macros/models.f
-TEST_LIST      := dv/tests/tests.list
-SDC            := syn/dmp_eoc.sdc
+MODEL_LIST   := rtl/macros/models.f
+TEST_LIST    := dv/tests/tests.list
+SDC          := syn/dmp_eoc.sdc
 
 # Values of dmp_pkg::build_e. Verilator's -G takes the encoding, not the name.
+RTL_LIST_large   := rtl/dmp_eoc_large.f
+RTL_LIST_small   := rtl/dmp_eoc_small.f
 BUILD_ENUM_large := BUILD_LARGE
 BUILD_ENUM_small := BUILD_SMALL
 BUILD_BITS_large := 1'b0
 BUILD_BITS_small := 1'b1
 
+# -----------------------------------------------------------------------------
+# Companion blocks
+# -----------------------------------------------------------------------------
+# Each has a top, a file list that must name every source of its prefix, a
+# name for messages and logs, and the macro models where it holds macros.
+COMPANIONS  := cf mc tt
+LINT_BLOCKS := cf mc
+CF_TOP      := dmp_cluster_finder
+CF_LIST     := rtl/dmp_cluster_finder.f
+MC_TOP      := dmp_concentrator
+MC_LIST     := rtl/dmp_concentrator.f
+TT_TOP      := dmp_track_trigger
+TT_LIST     := rtl/dmp_track_trigger.f
+
+upper = $(patsubst cf,CF,$(patsubst mc,MC,$(patsubst tt,TT,$(1))))
+$(foreach block,$(COMPANIONS),$(eval TOP_$(block) := $($(call upper,$(block))_TOP)) \
+  $(eval LIST_$(block) := $($(call upper,$(block))_LIST)) \
+  $(eval SOURCES_$(block) := rtl/$(TOP_$(block)).sv $(wildcard rtl/dmp_$(block)_*.sv)))
+NAME_cf     := cluster_finder
+NAME_mc     := concentrator
+NAME_tt     := track_trigger
+MACROS_mc   := -f $(MODEL_LIST)
+MACROS_tt   := -f $(MODEL_LIST)
+EOC_SOURCES := $(filter-out $(foreach block,$(COMPANIONS),$(SOURCES_$(block))),$(wildcard rtl/*.sv))
+
 # Builds of the run tables of synth, pnr and equiv-synth, each with its file
 # list and block. A unit of the EOC without a build parameter runs as build
-# any, and the cluster finder, which has no builds, as build cf. Build
-# cf_layout adds the layout units of the cluster finder in syn/pnr. The
-# concentrator has no builds either and runs as build mc, and the track
-# trigger as build tt.
+# any. The companion blocks have no builds and run as their block, and
+# cf_layout adds the layout units of the cluster finder in syn/pnr.
 RUN_LIST_large     := $(RTL_LIST_large)
 RUN_LIST_small     := $(RTL_LIST_small)
 RUN_LIST_any       := $(RTL_LIST_large)
-RUN_LIST_cf        := $(CF_LIST)
 RUN_LIST_cf_layout := syn/pnr/dmp_cf_table_walk.f
-RUN_BLOCK_large     := eoc
-RUN_BLOCK_small     := eoc
-RUN_BLOCK_any       := eoc
-RUN_BLOCK_cf        := cf
+RUN_BLOCK_large    := eoc
+RUN_BLOCK_small    := eoc
+RUN_BLOCK_any      := eoc
 RUN_BLOCK_cf_layout := cf
-RUN_LIST_mc        := $(MC_LIST)
-RUN_BLOCK_mc       := mc
-RUN_LIST_tt        := $(TT_LIST)
-RUN_BLOCK_tt       := tt
+$(foreach block,$(COMPANIONS),$(eval RUN_LIST_$(block) := $(LIST_$(block))) $(eval RUN_BLOCK_$(block) := $(block)))
 
 # SIGNOFF_BLOCKS picks the blocks of synth, pnr, equiv-synth and gatelevel,
 # for example SIGNOFF_BLOCKS=cf. The layout flow has a variable BLOCKS of its
@@ -64,9 +71,6 @@ list_files    = $(shell sed -e 's@//.*@@' -e 's/\#.*//' $(1))
 MACRO_MODELS := $(call list_files,$(MODEL_LIST))
 
 include tools/tools.mk
-
-VERILATOR_LINT = verilator --lint-only -Wall dv/lint/waivers.vlt
-SLANG_LINT     = slang --quiet -Wextra -Werror -f dv/lint/slang.f
 
 .PHONY: all ci lint test elab synth mutants coverage formal filelists clean print-tools model
 
@@ -87,74 +91,62 @@ ci:
 	$(MAKE) formal
 
 # -----------------------------------------------------------------------------
-# File lists
+# File lists, lint and structural check
 # -----------------------------------------------------------------------------
 # Every file named must exist and every RTL file must be named, so that a unit
-# that lands without its list entry fails here. The sources of the cluster
-# finder and of the concentrator are listed in their own file lists only.
+# that lands without its list entry fails here. The sources of a companion
+# block are listed in its own file list only. The structural check fails on
+# latches, combinational loops, and undriven or multiply driven nets.
 filelists:
-	@for list in $(RTL_LIST_large) $(RTL_LIST_small) $(MODEL_LIST) $(CF_LIST) $(MC_LIST) $(TT_LIST); do \
+	@for list in $(RTL_LIST_large) $(RTL_LIST_small) $(MODEL_LIST) $(foreach block,$(COMPANIONS),$(LIST_$(block))); do \
 	  test -f $$list || { echo "missing file list $$list"; exit 1; }; \
 	  for source in $$(sed -e 's@//.*@@' $$list); do \
 	    test -f $$source || { echo "$$list: $$source is missing"; exit 1; }; \
 	  done; \
 	done
-	@for source in $(EOC_SOURCES); do \
-	  for list in $(RTL_LIST_large) $(RTL_LIST_small); do \
-	    grep -qx "$$source" $$list || { echo "$$list: $$source is not listed"; exit 1; }; \
-	  done; \
-	done
-	@for source in $(CF_SOURCES); do \
-	  grep -qx "$$source" $(CF_LIST) || { echo "$(CF_LIST): $$source is not listed"; exit 1; }; \
-	done
-	@for source in $(MC_SOURCES); do \
-	  grep -qx "$$source" $(MC_LIST) || { echo "$(MC_LIST): $$source is not listed"; exit 1; }; \
-	done
-	@for source in $(TT_SOURCES); do \
-	  grep -qx "$$source" $(TT_LIST) || { echo "$(TT_LIST): $$source is not listed"; exit 1; }; \
-	done
-	@for source in rtl/macros/*.sv; do \
-	  grep -qx "$$source" $(MODEL_LIST) || { echo "$(MODEL_LIST): $$source is not listed"; exit 1; }; \
-	done
+	@listed() { grep -qx "$$1" $$2 || { echo "$$2: $$1 is not listed"; exit 1; }; }; \
+	for source in $(EOC_SOURCES); do listed $$source $(RTL_LIST_large); listed $$source $(RTL_LIST_small); done; \
+	$(foreach block,$(COMPANIONS),for source in $(SOURCES_$(block)); do listed $$source $(LIST_$(block)); done;) \
+	for source in rtl/macros/*.sv; do listed $$source $(MODEL_LIST); done
 	@echo "file lists complete"
 
-# -----------------------------------------------------------------------------
-# Lint
-# -----------------------------------------------------------------------------
+VERILATOR_LINT = verilator --lint-only -Wall dv/lint/waivers.vlt
+SLANG_LINT     = slang --quiet -Wextra -Werror -f dv/lint/slang.f
+
 lint: filelists
 	@set -e; $(foreach build,$(BUILDS), \
 	  echo "lint $(build): Verilator"; \
-	  $(VERILATOR_LINT) -f $(RTL_LIST_$(build)) -f $(MODEL_LIST) --top-module $(TOP) \
-	    "-GBUILD=$(BUILD_BITS_$(build))"; \
+	  $(VERILATOR_LINT) -f $(RTL_LIST_$(build)) -f $(MODEL_LIST) --top-module $(TOP) "-GBUILD=$(BUILD_BITS_$(build))"; \
 	  echo "lint $(build): slang"; \
-	  $(SLANG_LINT) -f $(RTL_LIST_$(build)) -f $(MODEL_LIST) --top $(TOP) \
-	    -G BUILD=dmp_pkg::$(BUILD_ENUM_$(build));)
-	@echo "lint cluster finder: Verilator"
-	@$(VERILATOR_LINT) -f $(CF_LIST) --top-module $(CF_TOP)
-	@echo "lint cluster finder: slang"
-	@$(SLANG_LINT) -f $(CF_LIST) --top $(CF_TOP)
-	@echo "lint concentrator: Verilator"
-	@$(VERILATOR_LINT) -f $(MC_LIST) -f $(MODEL_LIST) --top-module $(MC_TOP)
-	@echo "lint concentrator: slang"
-	@$(SLANG_LINT) -f $(MC_LIST) -f $(MODEL_LIST) --top $(MC_TOP)
+	  $(SLANG_LINT) -f $(RTL_LIST_$(build)) -f $(MODEL_LIST) --top $(TOP) -G BUILD=dmp_pkg::$(BUILD_ENUM_$(build));) \
+	$(foreach block,$(LINT_BLOCKS), \
+	  echo "lint $(subst _, ,$(NAME_$(block))): Verilator"; \
+	  $(VERILATOR_LINT) -f $(LIST_$(block)) $(MACROS_$(block)) --top-module $(TOP_$(block)); \
+	  echo "lint $(subst _, ,$(NAME_$(block))): slang"; \
+	  $(SLANG_LINT) -f $(LIST_$(block)) $(MACROS_$(block)) --top $(TOP_$(block));)
 	@echo "lint: register header"
 	@cc -std=c11 -Wall -Werror -fsyntax-only -Isw sw/regs_check.c
 
+# $(call elab_step,name,check,log)
+elab_step = echo "elab $(subst _, ,$(1))"; if ! $(2); then cat $(3); exit 1; fi; grep -i "warning" $(3) || true;
+
+elab: filelists
+	@mkdir -p $(BUILD_DIR)/elab
+	@set -e; $(foreach build,$(BUILDS),$(call elab_step,$(build),$(call elab_check,$(build),$(BUILD_DIR)/elab/$(build).log),$(BUILD_DIR)/elab/$(build).log)) \
+	$(foreach block,$(COMPANIONS),$(call elab_step,$(NAME_$(block)),$(call elab_check_$(if $(MACROS_$(block)),macros,top),$(TOP_$(block)),$(LIST_$(block)),$(BUILD_DIR)/elab/$(NAME_$(block)).log),$(BUILD_DIR)/elab/$(NAME_$(block)).log))
+
 # -----------------------------------------------------------------------------
-# Regression
+# Regression, coverage, mutants, proofs and protocol models
 # -----------------------------------------------------------------------------
+# Coverage fails under COVER_GOAL percent of RTL lines or branches, on a cover
+# point of the test plan that no run hits, or on a failed test. The target
+# tests only measure figures, and the chained tests take over ten minutes to
+# build with coverage, so both are left out, and their blocks have tests of their
+# own. MUTANTS names rows, by default those of the units in CI. Every task of
+# every proof job must pass. The protocol models are not part of ci.
 test: filelists
 	$(call run_tests,$(BUILD_DIR)/test)
 
-# -----------------------------------------------------------------------------
-# Coverage
-# -----------------------------------------------------------------------------
-# Verilator runs the test list with line, branch and user coverage. The
-# summary fails under COVER_GOAL percent of RTL lines or branches, or on a
-# cover point of the test plan that no run hits. Failed tests fail it too. The
-# target tests only measure figures and are left out to keep the run short.
-# So is the chained test of the EOC and the cluster finder, whose build with
-# coverage takes over ten minutes; both blocks are covered by their own tests.
 COVER_DIR     := $(BUILD_DIR)/coverage
 COVER_GOAL    ?= 90
 COVER_ONLY    ?= ^(?!.*(target|chain))
@@ -169,20 +161,11 @@ coverage: filelists
 	  --plan doc/verification.rst --goal $(COVER_GOAL) || status=1; \
 	exit $$status
 
-# -----------------------------------------------------------------------------
-# Mutants
-# -----------------------------------------------------------------------------
-# MUTANTS names rows to run, by default those of the units in CI.
 MUTANTS ?=
 
 mutants: filelists
 	dv/mutants/run.sh -o $(BUILD_DIR)/mutants -j $(JOBS) $(MUTANTS)
 
-# -----------------------------------------------------------------------------
-# Formal
-# -----------------------------------------------------------------------------
-# Every task of every job file must pass. A failed, undecided or timed-out task
-# fails the target.
 FORMAL_DIR  := $(BUILD_DIR)/formal
 FORMAL_JOBS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
 
@@ -196,52 +179,17 @@ formal:
 	  grep "DONE" $(FORMAL_DIR)/$$job.log || { tail -20 $(FORMAL_DIR)/$$job.log; status=1; }; \
 	done; exit $$status
 
-# -----------------------------------------------------------------------------
-# Protocol models
-# -----------------------------------------------------------------------------
-# The Murphi models of the uplink protocol are checked with rumur. An error, a
-# deadlock, a failed liveness property or a run past five minutes fails the
-# target. Not part of ci.
 model:
 	dv/model/run.sh -o $(BUILD_DIR)/model -t 300
-
-# -----------------------------------------------------------------------------
-# Structural check
-# -----------------------------------------------------------------------------
-# Latches, combinational loops, undriven and multiply driven nets fail.
-elab: filelists
-	@mkdir -p $(BUILD_DIR)/elab
-	@set -e; $(foreach build,$(BUILDS), \
-	  echo "elab $(build)"; \
-	  if ! $(call elab_check,$(build),$(BUILD_DIR)/elab/$(build).log); then \
-	    cat $(BUILD_DIR)/elab/$(build).log; exit 1; \
-	  fi; \
-	  grep -i "warning" $(BUILD_DIR)/elab/$(build).log || true;)
-	@echo "elab cluster finder"
-	@if ! $(call elab_check_top,$(CF_TOP),$(CF_LIST),$(BUILD_DIR)/elab/cluster_finder.log); then \
-	  cat $(BUILD_DIR)/elab/cluster_finder.log; exit 1; \
-	fi
-	@grep -i "warning" $(BUILD_DIR)/elab/cluster_finder.log || true
-	@echo "elab concentrator"
-	@if ! $(call elab_check_macros,$(MC_TOP),$(MC_LIST),$(BUILD_DIR)/elab/concentrator.log); then \
-	  cat $(BUILD_DIR)/elab/concentrator.log; exit 1; \
-	fi
-	@grep -i "warning" $(BUILD_DIR)/elab/concentrator.log || true
-	@echo "elab track trigger"
-	@if ! $(call elab_check_macros,$(TT_TOP),$(TT_LIST),$(BUILD_DIR)/elab/track_trigger.log); then \
-	  cat $(BUILD_DIR)/elab/track_trigger.log; exit 1; \
-	fi
-	@grep -i "warning" $(BUILD_DIR)/elab/track_trigger.log || true
 
 # -----------------------------------------------------------------------------
 # Layout
 # -----------------------------------------------------------------------------
 # Each run lays out one unit of one build from the same config and SDC, as
-# name:top:build. Units without a build parameter are the same in both
-# builds and run once (build any). The cluster finder and the concentrator
-# synthesize past the cell limit of one run, so they are laid out unit by unit
-# too, the cluster finder with its table and walk as one unit. A run fails on a missing report or a miss of any
-# figure, and the summary prints every run. Not part of ci.
+# name:top:build. The blocks synthesize past the cell limit of one run, so
+# they are laid out unit by unit, the cluster finder with its table and walk
+# as one unit. A run fails on a missing report or a miss of any figure. The
+# layout, equivalence and gate-level targets are not part of ci.
 PNR_DIR    := $(BUILD_DIR)/pnr
 PNR_CONFIG := syn/pnr/config.mk
 PNR_TABLE  := regfile:dmp_regfile:large \
@@ -308,10 +256,8 @@ $(addprefix pnr-,$(PNR_RUNS)): pnr-%:
 # -----------------------------------------------------------------------------
 # Equivalence
 # -----------------------------------------------------------------------------
-# Each routed netlist of the layout is proved equal to the RTL of its unit,
-# with the macros compared at their pins. The runs are those in the layout
-# folder of the blocks in SIGNOFF_BLOCKS, or PNR_RUNS. A missing netlist, a
-# difference, no answer or a time-out fails the run. Not part of ci.
+# Each routed netlist in the layout folder, of the blocks in SIGNOFF_BLOCKS or
+# of PNR_RUNS, is proved equal to the RTL of its unit.
 EQ_DIR      := $(BUILD_DIR)/equiv
 EQ_RUNS     := $(if $(filter command line environment,$(origin PNR_RUNS)),$(PNR_RUNS),$(filter $(PNR_RUNS),$(notdir $(patsubst %/synth,%,$(wildcard $(PNR_DIR)/*/synth)))))
 eq_routed    = $(PNR_DIR)/$(1)/flow/results/asap7/*/*/6_final.v
@@ -327,12 +273,8 @@ equiv: filelists
 # -----------------------------------------------------------------------------
 # Gate level
 # -----------------------------------------------------------------------------
-# The synthesized large build of the EOC and the synthesized cluster finder
-# run top-level tests in the simulator of record, from unknown register
-# values, with the platform's cell models and the macro models.
-# SIGNOFF_BLOCKS picks the blocks and ONLY the tests. The netlist of make
-# synth is reused while it is newer than the RTL. The target is not part of
-# CI.
+# The synthesized blocks, the EOC at its large build, run top-level tests in
+# the simulator of record from unknown register values. ONLY picks tests.
 .PHONY: gatelevel
 
 include tools/gatelevel.mk
