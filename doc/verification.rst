@@ -850,6 +850,18 @@ scoreboard finds that the design delivered another outcome. Undecided cases
 are counted in every run's summary, and more than 32 states for one chip
 fail the test.
 
+A word that may or may not find room in a chip buffer, because the merge's
+reads of the event being built are open, marks its fragment as maybe
+dropped, and the model goes on storing it. The fragment's FRAGMENTS and
+TRUNCATED steps are kept apart until a TRUNCATED read settles them, which it
+does when nothing else is open in the count and the value says that all or
+none of the pending fragments were dropped. The tests that read STATUS
+whenever the bus is free read each chip's TRUNCATED count in turn for this.
+A fragment that the merge reaches unsettled is taken as stored in one state
+and as dropped in another, and the delivered block keeps one. A drop is
+thus accepted only where the buffer could have been full by the datasheet's
+rules.
+
 The tests keep clear of the open cycles where the outcome would change
 what follows for every chip. A trigger whose acceptance is open waits, or
 is sent in the second access cycle of a STATUS read, whose TRIG_LEVEL then
@@ -857,11 +869,18 @@ decides it. CHIP_EN is written only while no event can start, except in the
 cases that set the start cycle exactly. A test that meets an open trigger
 or CHIP_EN sample fails.
 
-Counters are read under traffic and checked against the counts the model
-allows for the events up to the first cycle of the access phase. At the end
-of every test the block is drained, every counter must equal the model's
-count exactly, STATUS.TRIG_LEVEL must read 0, and every accepted trigger must
-have its event.
+Counters are read under traffic in every cycle and checked against the
+events that each holds by the second cycle of the access phase, with the
+cycle the datasheet gives for each counter group. Chip counters and
+TRIG_LOST are then exact. A chip counter read or clear is checked once the
+model has applied every merge decision that can fall before it. Link
+counters are exact for return words, and bounded for frames, replays and
+timeouts, whose first read of a frame the datasheet leaves open. A link
+counter read is checked once every frame that may have been read by its
+cycle has been offered. STATUS.LINK_FAIL, LINK_UP and UNACKED are checked
+only away from link steps. At the end of every test the block is drained,
+every counter must equal the model's count exactly, STATUS.TRIG_LEVEL must
+read 0, and every accepted trigger must have its event.
 
 8.3 Tests
 ---------
@@ -914,6 +933,16 @@ record only. The uplink tests of the same testbench (``mc_link_top_*`` and
                          reset cycle
    mc_errors             decode and rate errors, stream headers, loss of lock and
                          FORMAT readouts at high rates
+   mc_lock_open          the lock falls while an event waits on the chip, with a
+                         fragment open after its header, after a record and in
+                         the second crossing of a window of 3; the fragment,
+                         flagged LINK, must be the chip's block
+   mc_lock_idle          the lock falls while an event waits on the chip with no
+                         fragment open, from reset and after a close; the block
+                         is an empty LINK block
+   mc_lock_close         the idle word that closes a fragment one cycle before
+                         the fall and in the cycle of the fall, and a lone type-3
+                         header one cycle before it
    mc_random_s1 to _s3   rated traffic with every error kind, late chips, triggers
                          lost here and at the chips, counter and STATUS reads and
                          counter clears
@@ -925,7 +954,11 @@ record only. The uplink tests of the same testbench (``mc_link_top_*`` and
 
 The target tests print ``TARGET name: figure (limit) MET`` or ``MISSED``, and
 a miss fails the test. The results of seed 1 are listed below, from
-``make test ONLY='^mc_target_'`` in the simulator of record.
+``make test ONLY='^mc_(target_|retry_target)'`` in the simulator of record,
+with the reset values of EVENT_TIMEOUT (9,600 cycles) and REPLAY_TIMEOUT
+(2,000 cycles). The lossless and chained tests read the trigger queue's
+level in STATUS.TRIG_LEVEL whenever the bus is free and fail if it reaches
+64.
 
 .. table:: Concentrator targets
 
@@ -934,14 +967,26 @@ a miss fails the test. The results of seed 1 are listed below, from
    =================== ==================== =====================================
    Trigger-ID checking mc_target_trigger_id 0 errors over 810 events and 6,480
                                             blocks, with every error kind of
-                                            mc_random; 744 counter reads, 739
-                                            of them exact
+                                            mc_random; 21,106 counter reads,
+                                            all exact
    Lossless            mc_target_lossless   0 errors over 5,973 events and
                                             1,003,190 records, no chip buffer
                                             overflow; 45 of 43,397 frames
                                             corrupted, 8 of 5,882 return words
                                             lost, round trip 1,000 cycles,
-                                            uplink ready on two thirds of cycles
+                                            uplink ready on two thirds of
+                                            cycles; trigger queue at most 13
+                                            of 64
+   Retry under errors  mc_retry_target      0 errors over 6,000 events and
+                                            1,008,126 records, each delivered
+                                            once and in order; 479 of 50,668
+                                            frames corrupted, 62 of 5,938
+                                            return words lost; 36 fragments
+                                            dropped whole at full chip buffers,
+                                            each flagged TRUNCATED and counted,
+                                            and followed by the model, which
+                                            settled 87 undecided fragments from
+                                            counter reads
    =================== ==================== =====================================
 
 8.5 Cover Points
@@ -1077,11 +1122,15 @@ which the default EVENT_TIMEOUT of 9,600 cycles must cover.
    ================== ====== ========= ========== ======== =====
    Test               Events Records   Link load  Idle run Delay
    ================== ====== ========= ========== ======== =====
-   mc_chained_short   500    83,971    23.5, 23.7 0        2,700
-   mc_target_chained  10,000 1,680,657 23.8, 24.0 0        2,925
+   mc_chained_short   500    83,840    23.5, 23.7 0        2,700
+   mc_target_chained  10,000 1,682,756 23.8, 24.0 0        2,925
    ================== ====== ========= ========== ======== =====
 
-The EOC sent no idle word inside any readout, so the IDLE_CLOSE rule holds
+The trigger queue's highest level read in STATUS.TRIG_LEVEL was 11 of 64 in
+both tests, with the reset value of EVENT_TIMEOUT (9,600 cycles). The EOC
+sent no idle word inside any readout, so the IDLE_CLOSE rule holds
 with its whole margin of 16 words at this link rate. Both EOCs' scoreboards
 found no error, and no block of chips 0 and 1 was STALE, MISSING, LATE or
-TRUNCATED. Verilator gives the same figures for mc_chained_short.
+TRUNCATED. The figures above are from the simulator of record. Verilator
+has not run mc_chained_short since the concentrator's STATUS and counter
+reads were added to it.
