@@ -70,11 +70,11 @@ run_enum    = $(or $(BUILD_ENUM_$(1)),-)
 list_files    = $(shell sed -e 's@//.*@@' -e 's/\#.*//' $(1))
 MACRO_MODELS := $(call list_files,$(MODEL_LIST))
 
-include tools/tools.mk
-
-.PHONY: all ci lint test elab synth mutants coverage formal filelists clean print-tools model
+.PHONY: all ci lint test elab synth mutants coverage formal filelists clean print-tools model pnr equiv gatelevel
 
 all: lint test elab
+
+include tools/tools.mk
 
 # -----------------------------------------------------------------------------
 # Continuous integration
@@ -228,9 +228,7 @@ pnr_build   = $(call table_field,$(PNR_TABLE),$(1),3)
 pnr_enum    = $(call run_enum,$(call pnr_build,$(1)))
 pnr_list    = $(RUN_LIST_$(call pnr_build,$(1)))
 
-include tools/pnr.mk
-
-.PHONY: pnr $(addprefix pnr-,$(PNR_RUNS))
+.PHONY: $(addprefix pnr-,$(PNR_RUNS))
 
 pnr: filelists
 	@status=0; for run in $(PNR_RUNS); do \
@@ -262,10 +260,6 @@ EQ_DIR      := $(BUILD_DIR)/equiv
 EQ_RUNS     := $(if $(filter command line environment,$(origin PNR_RUNS)),$(PNR_RUNS),$(filter $(PNR_RUNS),$(notdir $(patsubst %/synth,%,$(wildcard $(PNR_DIR)/*/synth)))))
 eq_routed    = $(PNR_DIR)/$(1)/flow/results/asap7/*/*/6_final.v
 
-include tools/equiv.mk
-
-.PHONY: equiv
-
 equiv: filelists
 	@test -n "$(EQ_RUNS)" || { echo "equiv: no layout runs in $(PNR_DIR)"; exit 1; }
 	@$(call equiv_run,$(EQ_DIR),$(foreach run,$(EQ_RUNS),$(call eq_spec,$(run))))
@@ -275,10 +269,6 @@ equiv: filelists
 # -----------------------------------------------------------------------------
 # The synthesized blocks, the EOC at its large build, run top-level tests in
 # the simulator of record from unknown register values. ONLY picks tests.
-.PHONY: gatelevel
-
-include tools/gatelevel.mk
-
 gatelevel: filelists $(GL_NETLISTS)
 	$(gatelevel_run)
 
