@@ -56,6 +56,7 @@ class dmp_tt_env;
 
   // STATUS and counter reads whenever the APB is free
   bit          poll;
+  bit          trace;
   int          poll_turn;
 
   int          errors;
@@ -69,6 +70,7 @@ class dmp_tt_env;
     sink      = new(rng);
     busy      = new(rng);
     apb       = new(rng);
+    trace     = $test$plusargs("trace");
     reset_registers();
   endfunction
 
@@ -345,13 +347,22 @@ class dmp_tt_env;
     trigger_check();
     record_check();
     if (answered != null) register_answered(answered);
+    if (trace && answered != null)
+      $display("trace: cycle %0d phase %0d: %s %s %08h%s", cycle, (model.phase + 11) % 12,
+               answered.write ? "write" : "read", reg_name(answered.addr),
+               answered.write ? answered.wdata : answered.rdata, answered.slverr ? " refused" : "");
+    if (trace && (vif.trig === 1'b1 || model.expect_trig))
+      $display("trace: cycle %0d: o_trig %0b ID %0d, model %0b ID %0d", cycle, vif.trig, vif.trig_id,
+               model.expect_trig, model.expect_id);
+    if (trace && bc_reset) $display("trace: cycle %0d: bunch-crossing reset", cycle);
 
     // values of a read's first access cycle
     if (read_second) begin
       hold_second = hold_now;
       read_second = 1'b0;
     end
-    if (apb.state == dmp_tt_apb::APB_ACCESS && apb.access_cycles == 1 && !apb.current.write) begin
+    if (apb.state == dmp_tt_apb::APB_ACCESS && apb.access_cycles == 1 && !apb.current.write &&
+        !refused(1'b0, apb.current.addr, 0)) begin
       read_open    = 1'b1;
       read_expect  = read_value(apb.current.addr);
       hold_first   = hold_now;
@@ -406,6 +417,7 @@ class dmp_tt_env;
     mask     = model.fifo_masks[0];
     if (((vif.rec_data ^ expected) & mask) != 0 || $isunknown(vif.rec_data))
       fail($sformatf("record word %08h, model %08h (%s)", vif.rec_data, expected, record_text(expected)));
+    if (trace) $display("trace: cycle %0d: o_valid, o_data %08h, i_ready %0b", cycle, vif.rec_data, vif.rec_ready);
     if (!vif.rec_ready) return;
     void'(model.fifo_words.pop_front());
     void'(model.fifo_masks.pop_front());

@@ -22,7 +22,7 @@ class dmp_tt_tests;
     case (name)
       "registers", "tracks", "edges", "roads", "min_planes", "window", "twin", "open_quiet", "port_worst",
       "late_records", "bcid_wrap", "bc_reset", "fifo_full", "busy_force", "busy_edges", "settings",
-      "delay_lower", "plane_toggle", "reset", "errors", "random", "target_decisions", "efficiency",
+      "delay_lower", "disable_plane", "reset", "errors", "random", "target_decisions", "efficiency",
       "rated", "saturation":
         return 1'b1;
       default: return 1'b0;
@@ -49,7 +49,7 @@ class dmp_tt_tests;
       "busy_edges":       busy_edges_test();
       "settings":         settings_test();
       "delay_lower":      delay_lower_test();
-      "plane_toggle":     plane_toggle_test();
+      "disable_plane":     disable_plane_test();
       "reset":            reset_test();
       "errors":           errors_test();
       "saturation":       saturation_test();
@@ -880,7 +880,7 @@ class dmp_tt_tests;
 
   // TT3: a plane disabled and enabled again, then the crossings sharing the
   // slots it left
-  task plane_toggle_test();
+  task disable_plane_test();
     start(60, 0, 2, 0, 1, 1'b0);
     quiet_links();
     for (int round = 0; round < 6; round++) begin
@@ -1045,7 +1045,9 @@ class dmp_tt_tests;
     for (int p = 0; p < TT_PLANES; p++) begin
       tt_map_t map;
       map = '0;
-      if (t.seen[p]) map[tt_bin_of(t.column[p], t.row[p])] = 1'b1;
+      // a pixel the offsets move off the matrix is dropped by the block
+      if (t.seen[p] && t.column[p] >= 0 && t.column[p] < TT_COLUMNS && t.row[p] >= 0 && t.row[p] < TT_ROWS)
+        map[tt_bin_of(t.column[p], t.row[p])] = 1'b1;
       dilated[p] = dmp_tt_model::dilate(map, road, road);
     end
     for (int b = 0; b < TT_BINS; b++) begin
@@ -1113,9 +1115,15 @@ class dmp_tt_tests;
       else if (own == "vetoed" || own == "suppressed" || earlier == "vetoed" || earlier == "suppressed") excused++;
       else begin
         missed++;
-        if (missed <= 10)
-          $display("efficiency: track of crossing %0d (BCID %0d) missed, decisions %s and %s", t.xing, t.bcid, own,
-                   earlier);
+        if (missed <= 10) begin
+          string planes;
+          planes = "";
+          for (int p = 0; p < TT_PLANES; p++)
+            planes = {planes, $sformatf(" (%0d, %0d)%s%s", t.column[p], t.row[p], t.seen[p] ? "" : " unseen",
+                                        t.shift[p] ? " late" : "")};
+          $display("efficiency: track of crossing %0d (BCID %0d) missed, decisions %s and %s, hits%s", t.xing, t.bcid,
+                   own, earlier, planes);
+        end
       end
     end
     late = 0;
