@@ -610,7 +610,7 @@ class dmp_tt_env;
              protocol, late, span);
     $display("env: triggers %0d checked, record words %0d, records %0d, register reads %0d, APB writes %0d refused %0d",
              triggers_checked, words_checked, records_checked, reads_checked, apb.writes, apb.refused);
-    $display("env: counters POSITIVE %0d ISSUED %0d FORCED %0d VETOED %0d SUPPRESSED %0d RECORDS_LOST %0d",
+    $display("env: trigger counters now: POSITIVE %0d ISSUED %0d FORCED %0d VETOED %0d SUPPRESSED %0d RECORDS_LOST %0d",
              model.trig_counts[TC_POSITIVE], model.trig_counts[TC_ISSUED], model.trig_counts[TC_FORCED],
              model.trig_counts[TC_VETOED], model.trig_counts[TC_SUPPRESSED], model.trig_counts[TC_RECORDS_LOST]);
     $display("env: forced records without a decision %0d, highest FIFO level read %0d, busy cycles %0d",

@@ -400,6 +400,10 @@ class dmp_tt_model;
       decision.xing        = tt_bcid(bcid - bundle.trig_delay);
       decision.window      = bundle.window;
       decision.trig_delay  = bundle.trig_delay;
+      // no decision on a crossing whose words the hold discarded
+      if (hold_until_count >= 0 && xing_count - bundle.trig_delay <= hold_until_count)
+        fail($sformatf("decision of crossing %0d, inside the hold of %0d crossings", decision.xing,
+                       hold_until_count + 1));
       decide();
       if (keep_decisions) decisions.push_back(decision);
     end

@@ -708,6 +708,14 @@ class dmp_tt_tests;
         env.bc_reset_at(env.cycle + 5);
       end
       if (round == 5) env.write_ok(TT_ADDR_TRIG_DELAY, int'(rng.range(30, 60)));
+      // tracks whose words act in the hold, and one after it
+      settle(1);
+      for (int c = 1; c < env.model.cfg.trig_delay + env.model.cfg.window; c += 7) begin
+        longint since;
+        since = env.cycle;
+        track(c, 100 + 3 * c, 200, 8'h3F);
+      end
+      track(env.model.cfg.trig_delay + env.model.cfg.window + 30, 300, 100, 8'h3F);
     end
     settle(300);
     foreach (env.model.decisions[i]) begin
