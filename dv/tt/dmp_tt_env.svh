@@ -60,6 +60,7 @@ class dmp_tt_env;
   int          poll_turn;
 
   int          errors;
+  int          output_errors;
 
   function new(virtual dmp_tt_if vif, longint seed);
     this.vif  = vif;
@@ -383,13 +384,17 @@ class dmp_tt_env;
       return;
     end
     if (vif.trig != model.expect_trig) begin
+      output_errors++;
       fail($sformatf("o_trig %0b, model %0b (crossing %0d cycle %0d)", vif.trig, model.expect_trig, model.bcid,
                      model.phase));
       return;
     end
     if (vif.trig) begin
       triggers_checked++;
-      if (vif.trig_id !== 8'(model.expect_id)) fail($sformatf("o_trig_id %0d, model %0d", vif.trig_id, model.expect_id));
+      if (vif.trig_id !== 8'(model.expect_id)) begin
+        output_errors++;
+        fail($sformatf("o_trig_id %0d, model %0d", vif.trig_id, model.expect_id));
+      end
     end
   endfunction
 
@@ -410,13 +415,16 @@ class dmp_tt_env;
     prev_data  = vif.rec_data;
     if (!vif.rec_valid) return;
     if (model.fifo_words.size() == 0) begin
+      output_errors++;
       fail($sformatf("o_valid with no record in the model, o_data %08h", vif.rec_data));
       return;
     end
     expected = model.fifo_words[0];
     mask     = model.fifo_masks[0];
-    if (((vif.rec_data ^ expected) & mask) != 0 || $isunknown(vif.rec_data))
+    if (((vif.rec_data ^ expected) & mask) != 0 || $isunknown(vif.rec_data)) begin
+      output_errors++;
       fail($sformatf("record word %08h, model %08h (%s)", vif.rec_data, expected, record_text(expected)));
+    end
     if (trace) $display("trace: cycle %0d: o_valid, o_data %08h, i_ready %0b", cycle, vif.rec_data, vif.rec_ready);
     if (!vif.rec_ready) return;
     void'(model.fifo_words.pop_front());

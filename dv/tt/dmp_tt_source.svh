@@ -408,7 +408,10 @@ class dmp_tt_telescope;
     if (running) beam(xing, bcid);
     for (int p = 0; p < num_planes; p++) begin
       longint keys[$];
-      foreach (buckets[p][k]) if (k < xing) keys.push_back(k);
+      longint k;
+      if (buckets[p].first(k)) begin
+        do if (k < xing) keys.push_back(k); while (buckets[p].next(k));
+      end
       foreach (keys[i]) begin
         if (cfg.rated) pad_rated(p, buckets[p][keys[i]]);
         planes[p].emit(buckets[p][keys[i]], now, trig_delay);

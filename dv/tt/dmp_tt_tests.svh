@@ -1212,7 +1212,7 @@ class dmp_tt_tests;
       if (!t.decided || t.out_phase != 0 || tt_bcid(t.out_bcid - t.xing) != t.trig_delay + 1) off_time++;
     end
     met = lost == 0 && late == 0 && headers == sent_headers && records == sent_records && off_time == 0 &&
-          env.env_errors() == 0;
+          env.output_errors == 0;
     $display("TARGET Rated input: %0d headers and %0d records at one word in four cycles per plane over %0d crossings, %0d taken, %0d lost, %0d late; %0d triggers, %0d off time (limit 0 lost, 0 late) %s",
              sent_headers, sent_records, crossings, headers + records, lost, late, env.triggers_checked, off_time,
              met ? "MET" : "MISSED");
