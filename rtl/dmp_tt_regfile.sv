@@ -184,12 +184,8 @@ module dmp_tt_regfile
   // ---------------------------------------------------------------------------
   // Read stage
   // ---------------------------------------------------------------------------
-  // Counters and STATUS are taken here, in the second cycle of the access
-  // phase.
   word_t                                                     small_data;
   word_t                                                     offset_data;
-  word_t                                                     trig_data;
-  word_t                                                     plane_data;
   tt_plane_cfg_t                                             decode_plane_cfg;
 
   always_comb begin
@@ -234,24 +230,6 @@ module dmp_tt_regfile
     endcase
   end
 
-  always_comb begin
-    trig_data = '0;
-    for (int f = 0; f < NUM_TRIG_COUNTS; f++) begin
-      if (decode_trig_index == TRIG_INDEX_W'(f)) trig_data = trig_count[f];
-    end
-  end
-
-  always_comb begin
-    plane_data = '0;
-    for (int plane = 0; plane < NUM_PLANES; plane++) begin
-      for (int f = 0; f < NUM_PLANE_COUNTS; f++) begin
-        if ((decode_plane == PLANE_W'(plane)) && (decode_plane_index == PLANE_INDEX_W'(f))) begin
-          plane_data = plane_count[plane][f];
-        end
-      end
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // Select stage and refusals
   // ---------------------------------------------------------------------------
@@ -267,13 +245,33 @@ module dmp_tt_regfile
       stage_plane_r       <= decode_plane;
       stage_trig_index_r  <= decode_trig_index;
       stage_plane_index_r <= decode_plane_index;
-      unique case (decode_reg)
-        REG_TRIG_COUNT:  stage_data_r <= trig_data;
-        REG_PLANE_COUNT: stage_data_r <= plane_data;
-        default:         stage_data_r <= small_data;
-      endcase
+      stage_data_r        <= small_data;
     end
   end
+
+  // Counters are read here, in the third cycle of the access phase, because
+  // their events reach them one cycle late.
+  word_t trig_data;
+  word_t plane_data;
+
+  always_comb begin
+    trig_data = '0;
+    for (int f = 0; f < NUM_TRIG_COUNTS; f++) begin
+      if (stage_trig_index_r == TRIG_INDEX_W'(f)) trig_data = trig_count[f];
+    end
+  end
+
+  always_comb begin
+    plane_data = '0;
+    for (int plane = 0; plane < NUM_PLANES; plane++) begin
+      for (int f = 0; f < NUM_PLANE_COUNTS; f++) begin
+        if ((stage_plane_r == PLANE_W'(plane)) && (stage_plane_index_r == PLANE_INDEX_W'(f))) begin
+          plane_data = plane_count[plane][f];
+        end
+      end
+    end
+  end
+
 
   logic [PLANE_COUNT_W-1:0] write_min_planes;
   logic [       ROAD_W-1:0] write_road_x;
@@ -302,8 +300,14 @@ module dmp_tt_regfile
     endcase
   end
 
-  assign refuse    = (stage_reg_r == REG_NONE) || (select_write && refuse_value);
-  assign read_data = stage_data_r;
+  assign refuse = (stage_reg_r == REG_NONE) || (select_write && refuse_value);
+  always_comb begin
+    unique case (stage_reg_r)
+      REG_TRIG_COUNT:  read_data = trig_data;
+      REG_PLANE_COUNT: read_data = plane_data;
+      default:         read_data = stage_data_r;
+    endcase
+  end
 
   // ---------------------------------------------------------------------------
   // Response
@@ -432,19 +436,43 @@ module dmp_tt_regfile
   end
 
   // ---------------------------------------------------------------------------
+  // Counter events
+  // ---------------------------------------------------------------------------
+  // The events and the clears are taken one cycle late, so that no unit's
+  // event logic sits in front of a 32-bit increment. A clear then still wins
+  // over the events of its completion cycle.
+  logic [NUM_TRIG_COUNTS-1:0]                       trig_event_r;
+  logic [     NUM_PLANES-1:0][NUM_PLANE_COUNTS-1:0] plane_event_r;
+  logic                                             trig_clear_late_r;
+  logic                                             plane_clear_late_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      trig_event_r       <= '0;
+      plane_event_r      <= '0;
+      trig_clear_late_r  <= 1'b0;
+      plane_clear_late_r <= 1'b0;
+    end else begin
+      trig_event_r       <= i_trig_count;
+      plane_event_r      <= i_plane_count;
+      trig_clear_late_r  <= trig_clear_r;
+      plane_clear_late_r <= plane_clear_r;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Trigger counters
   // ---------------------------------------------------------------------------
-  // A clear in the completion cycle wins over a step in that cycle.
   for (genvar f = 0; f < NUM_TRIG_COUNTS; f++) begin : g_trig_counters
     counter_t count_r;
     logic     clear;
 
-    assign clear = trig_clear_r && (resp_trig_index_r == TRIG_INDEX_W'(f));
+    assign clear = trig_clear_late_r && (resp_trig_index_r == TRIG_INDEX_W'(f));
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n || clear) begin
         count_r <= '0;
-      end else if (i_trig_count[f] && (count_r != '1)) begin
+      end else if (trig_event_r[f] && (count_r != '1)) begin
         count_r <= count_r + COUNTER_W'(1);
       end
     end
@@ -460,13 +488,13 @@ module dmp_tt_regfile
       counter_t count_r;
       logic     clear;
 
-      assign clear = plane_clear_r && (resp_plane_r == PLANE_W'(plane)) &&
+      assign clear = plane_clear_late_r && (resp_plane_r == PLANE_W'(plane)) &&
           (resp_plane_index_r == PLANE_INDEX_W'(f));
 
       always_ff @(posedge i_clk) begin
         if (!i_rst_n || clear) begin
           count_r <= '0;
-        end else if (i_plane_count[plane][f] && (count_r != '1)) begin
+        end else if (plane_event_r[plane][f] && (count_r != '1)) begin
           count_r <= count_r + COUNTER_W'(1);
         end
       end
@@ -515,7 +543,7 @@ module dmp_tt_regfile
     a_no_wrap :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (trig_count[f] == '1) |=> ((trig_count[f] == '1) || $past(
-        trig_clear_r
+        trig_clear_late_r
     )));
   end
 `endif
