@@ -627,7 +627,8 @@ cycle of its access phase, and none of the three cycles after.
 A read of STATUS returns the state of the first cycle of its access phase:
 LOCKED is ``i_plane_locked`` at the port in that cycle, HOLD is high when that
 cycle is in the hold (the reset cycle included), and FIFO_LEVEL is the number
-of records held in that cycle. Reads of TRIG_FORCE and BC_RST return 0 without
+of records in the FIFO at the start of that cycle, before a record enters or
+leaves in it. Reads of TRIG_FORCE and BC_RST return 0 without
 error.
 
 .. table:: Plane counters, PLANE_COUNT[p][f]
