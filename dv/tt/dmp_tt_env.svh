@@ -61,6 +61,7 @@ class dmp_tt_env;
 
   int          errors;
   int          output_errors;
+  int          level_errors;
 
   function new(virtual dmp_tt_if vif, longint seed);
     this.vif  = vif;
@@ -274,8 +275,12 @@ class dmp_tt_env;
     if (data[8] != hold_first && data[8] != hold_second)
       fail($sformatf("STATUS.HOLD reads %0b, hold %0b and %0b in the first two access cycles", data[8], hold_first,
                      hold_second));
-    if (int'(data[20:16]) != level_first)
-      fail($sformatf("STATUS.FIFO_LEVEL reads %0d, model %0d", data[20:16], level_first));
+    // counted apart, so that a steady level fault leaves room for the others
+    if (int'(data[20:16]) != level_first) begin
+      level_errors++;
+      if (level_errors <= 5) $display("ERROR env: cycle %0d: STATUS.FIFO_LEVEL reads %0d, model %0d", cycle,
+                                      data[20:16], level_first);
+    end
     if (int'(data[20:16]) > level_highest) level_highest = data[20:16];
   endfunction
 
@@ -577,7 +582,7 @@ class dmp_tt_env;
   endtask
 
   function int env_errors();
-    return errors + apb.errors + model.errors;
+    return errors + level_errors + apb.errors + model.errors;
   endfunction
 
   function void report();
@@ -623,6 +628,8 @@ class dmp_tt_env;
              model.trig_counts[TC_VETOED], model.trig_counts[TC_SUPPRESSED], model.trig_counts[TC_RECORDS_LOST]);
     $display("env: forced records without a decision %0d, highest FIFO level read %0d, busy cycles %0d",
              model.unchecked_bcid, level_highest, busy.busy_cycles);
+    $display("env: errors: outputs %0d, FIFO_LEVEL %0d, other %0d, APB %0d, model %0d", output_errors,
+             level_errors, errors - output_errors, apb.errors, model.errors);
     cover_report();
   endfunction
 
