@@ -1296,10 +1296,10 @@ class dmp_mc_model;
   endfunction
 
   // A word that may or may not find room marks the fragment as maybe
-  // dropped, and the model goes on storing it. The merge settles the case
-  // when it reaches the fragment, and the delivered block and the counters
-  // then pick the state that the design took, so a drop is accepted only
-  // where the buffer could have been full.
+  // dropped, and the model goes on storing it. A TRUNCATED read settles the
+  // case, or else the merge splits the state when it reaches the fragment
+  // and the delivered block picks the one the design took. A drop is thus
+  // accepted only where the buffer could have been full.
   function bit store_words(dmp_mc_chip_model chip, dmp_mc_world world, longint t, int needed);
     int     used_lo;
     int     used_hi;
@@ -1346,17 +1346,16 @@ class dmp_mc_model;
       if (trace)
         $display("model: cycle %0d: chip %0d world %0d splits: fragment %0d stored or dropped", now, chip.chip,
                  world.serial, world.entries[i].serial);
-      void'(settle_entry(other, i, 1'b0));
-      void'(settle_entry(world, i, 1'b1));
+      settle_entry(other, i, 1'b0);
+      settle_entry(world, i, 1'b1);
       maybe_split++;
       add_world(chip, other);
     end
   endfunction
 
   // Settles entry i as stored or dropped, with its counter steps. A dropped
-  // fragment whose ID was not queued leaves no entry, so 0 is returned when
-  // the entry is gone.
-  function bit settle_entry(dmp_mc_world world, int i, bit stored);
+  // fragment whose ID was not queued leaves no entry.
+  function void settle_entry(dmp_mc_world world, int i, bit stored);
     dmp_mc_entry entry;
     int          serial;
     entry  = world.entries[i];
@@ -1367,7 +1366,7 @@ class dmp_mc_model;
     end
     world.dirty = 1'b1;
     entry.maybe = 1'b0;
-    if (stored) return 1'b1;
+    if (stored) return;
     if (entry.maybe_queued == 0) begin
       world.entries.delete(i);
       world.taken_by.delete(i);
@@ -1375,12 +1374,11 @@ class dmp_mc_model;
       world.leave_fixed_hi.delete(i);
       world.leave_known.delete(i);
       world.read_later.delete(i);
-      return 1'b0;
+      return;
     end
     entry.drop  = 1'b1;
     entry.loose = 1'b1;
     entry.words = {};
-    return 1'b1;
   endfunction
 
   // A read of FRAGMENTS or TRUNCATED settles the fragments whose steps are
@@ -1417,7 +1415,7 @@ class dmp_mc_model;
         happened = value != sure;
         stored   = (tags[k] % 2 == 0) == happened;
         index    = world.entry_index(tags[k] / 2);
-        if (index >= 0 && world.entries[index].maybe) void'(settle_entry(world, index, stored));
+        if (index >= 0 && world.entries[index].maybe) settle_entry(world, index, stored);
         else foreach (world.count[f]) begin
           world.count[f].settle(2 * (tags[k] / 2), stored);
           world.count[f].settle(2 * (tags[k] / 2) + 1, !stored);
