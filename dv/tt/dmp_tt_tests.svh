@@ -23,7 +23,7 @@ class dmp_tt_tests;
       "registers", "tracks", "edges", "roads", "min_planes", "window", "twin", "open_quiet", "port_worst",
       "late_records", "bcid_wrap", "bc_reset", "fifo_full", "busy_force", "busy_edges", "settings",
       "delay_lower", "disable_plane", "reset", "errors", "random", "target_decisions", "efficiency",
-      "rated", "saturation":
+      "rated", "saturation", "bundle_edges":
         return 1'b1;
       default: return 1'b0;
     endcase
@@ -53,6 +53,7 @@ class dmp_tt_tests;
       "reset":            reset_test();
       "errors":           errors_test();
       "saturation":       saturation_test();
+      "bundle_edges":     bundle_edges_test();
       "random":           random_test(xings > 0 ? xings : 20_000, 1'b0);
       "target_decisions": random_test(xings > 0 ? xings : DECISION_XINGS, 1'b1);
       "efficiency":       efficiency_test(xings > 0 ? xings : EFFICIENCY_XINGS);
@@ -792,6 +793,46 @@ class dmp_tt_tests;
       env.busy.force_level(check - 1 + busy_at, 1'b1);
       env.wait_crossings(26);
       expect_triggers(bcid, busy_at == 1 ? 0 : 1, since, $sformatf("busy in cycle %0d", (busy_at + 10) % 12));
+    end
+    settle();
+  endtask
+
+  // Writes answered around the cycle 11 that captures the bundle: MIN_PLANES
+  // 6 or 5 against a five-plane track, ID_CLEAR and a counter clear in the
+  // cycle of an issue check
+  task bundle_edges_test();
+    start(20, 0, TT_PLANES, 1, 1, 1'b0);
+    quiet_links();
+    for (int round = 0; round < 16; round++) begin
+      longint check;
+      longint since;
+      int     bcid;
+      int     answer;
+      bit     lower;
+      answer = 8 + round % 4;
+      lower  = (round / 4) % 2 == 0;
+      env.set_coinc(lower ? 6 : 5, 1, 1, 1);
+      since = env.cycle;
+      bcid  = bcid_ahead(1);
+      track(1, 64 + 16 * round, 128, 8'h1F);
+      // the decision of the track starts in crossing 21, its bundle taken in
+      // cycle 11 of crossing 20
+      check = cycle_of(1 + 20, TT_XING_CYCLES - 1);
+      env.write_at(TT_ADDR_COINC, coinc_value(lower ? 5 : 6, 1, 1, 1), check - 12 - 11 + answer);
+      env.wait_crossings(24);
+      expect_triggers(bcid, (lower == (answer <= 10)) ? 1 : 0, since,
+                      $sformatf("MIN_PLANES %0d answered in cycle %0d", lower ? 5 : 6, answer));
+    end
+
+    // ID_CLEAR and a counter clear answered in the cycle of an issue check
+    env.set_coinc(5, 1, 1, 1);
+    for (int round = 0; round < 6; round++) begin
+      longint check;
+      track(1, 300, 40 + 30 * round, 8'h1F);
+      check = cycle_of(1 + 20, TT_XING_CYCLES - 1);
+      if (round % 2 == 0) env.write_at(TT_ADDR_CTRL, 32'h3F05, check - 1 + round % 3);
+      else env.write_at(trig_count_addr(round % 3 == 0 ? TC_ISSUED : TC_POSITIVE), 0, check - 1 + round % 3);
+      env.wait_crossings(24);
     end
     settle();
   endtask
