@@ -192,34 +192,18 @@ model:
 # layout, equivalence and gate-level targets are not part of ci.
 PNR_DIR    := $(BUILD_DIR)/pnr
 PNR_CONFIG := syn/pnr/config.mk
-PNR_TABLE  := regfile:dmp_regfile:large \
-              regfile_small:dmp_regfile:small \
-              extractor:dmp_edge_extractor:any \
-              deskew:dmp_deskew:any \
-              assembler:dmp_word_assembler:any \
-              buffer:dmp_latency_buffer:large \
-              buffer_small:dmp_latency_buffer:small \
-              matcher:dmp_trigger_matcher:large \
-              matcher_small:dmp_trigger_matcher:small \
-              builder:dmp_event_builder:large \
-              builder_small:dmp_event_builder:small \
-              inj_cal:dmp_inj_cal:large \
-              inj_cal_small:dmp_inj_cal:small \
-              timebase:dmp_timebase:large \
-              timebase_small:dmp_timebase:small \
-              xing_table:dmp_slot_store:large \
-              xing_table_small:dmp_slot_store:small \
-              cf_input:dmp_cf_input:cf \
-              cf_table_walk:dmp_cf_table_walk:cf_layout \
-              cf_encode:dmp_cf_encode:cf \
-              cf_output:dmp_cf_output:cf \
-              cf_regfile:dmp_cf_regfile:cf \
-              mc_rx:dmp_mc_rx:mc \
-              mc_buffer:dmp_mc_chip_buffer:mc \
-              mc_trigger:dmp_mc_trigger:mc \
-              mc_merge:dmp_mc_merge:mc \
-              mc_framer:dmp_mc_framer:mc \
-              mc_link:dmp_mc_link:mc \
+PNR_TABLE  := regfile:dmp_regfile:large regfile_small:dmp_regfile:small \
+              extractor:dmp_edge_extractor:any deskew:dmp_deskew:any assembler:dmp_word_assembler:any \
+              buffer:dmp_latency_buffer:large buffer_small:dmp_latency_buffer:small \
+              matcher:dmp_trigger_matcher:large matcher_small:dmp_trigger_matcher:small \
+              builder:dmp_event_builder:large builder_small:dmp_event_builder:small \
+              inj_cal:dmp_inj_cal:large inj_cal_small:dmp_inj_cal:small \
+              timebase:dmp_timebase:large timebase_small:dmp_timebase:small \
+              xing_table:dmp_slot_store:large xing_table_small:dmp_slot_store:small \
+              cf_input:dmp_cf_input:cf cf_table_walk:dmp_cf_table_walk:cf_layout cf_encode:dmp_cf_encode:cf \
+              cf_output:dmp_cf_output:cf cf_regfile:dmp_cf_regfile:cf \
+              mc_rx:dmp_mc_rx:mc mc_buffer:dmp_mc_chip_buffer:mc mc_trigger:dmp_mc_trigger:mc \
+              mc_merge:dmp_mc_merge:mc mc_framer:dmp_mc_framer:mc mc_link:dmp_mc_link:mc \
               mc_regfile:dmp_mc_regfile:mc
 PNR_RUNS   ?= $(call table_runs,$(PNR_TABLE))
 
