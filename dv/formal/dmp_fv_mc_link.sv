@@ -225,5 +225,6 @@ module dmp_fv_mc_link
   always_comb c_slots_full : cover (i_rst_n && ((u_dut.top_r - u_dut.base_r) == SEQ_W'(REPLAY_SLOTS)));
   always_comb c_replay : cover (i_rst_n && events.replay && (u_dut.send_r != u_dut.hi_r));
   always_comb c_header_sent : cover (i_rst_n && u_checks.header_sent && (u_dut.top_r[1:0] == 2'd2));
+  always_comb c_header_wait_max : cover (i_rst_n && u_checks.header_sent && u_checks.waiting_r && u_checks.ready_held_r && (u_checks.wait_r == 4'(HEADER_WAIT)));
 
 endmodule

@@ -461,6 +461,7 @@ module dmp_fv_mc_merge
 
   always_comb c_take_both : cover (i_rst_n && head_pop && (u_checks.taken_r[0] != '0) && (u_checks.taken_r[1] != '0));
   always_comb c_stale_then_take : cover (i_rst_n && head_pop && (u_checks.discards_r != '0) && (u_checks.taken_r[0] != '0));
+  always_comb c_decide_wait_max : cover (i_rst_n && u_dut.header_push && u_checks.present_r && (u_checks.discards_r == 5'd2) && (u_checks.wait_r == 6'(DECIDE_WAIT + 2 * DISCARD_WAIT)));
   always_comb c_two_events : cover (i_rst_n && head_pop && (events_r == 2'd1));
 
 endmodule
