@@ -262,17 +262,17 @@ A dropped fragment leaves a drop entry in the descriptor queue in place of
 its descriptor, with its TRIG_ID. The entry is written when the fragment
 closes, in the cycle after the word or condition that closes it is at the
 chip port, and one cycle later for a type-3 fragment formed of its own. The
-merge sees it in the cycle after it is written. If the last entry of the queue is already
-a drop entry and is not at the head, that entry takes the new TRIG_ID
-instead. A drop entry at the head is never changed, because the merge may be
-deciding on it. The sixteenth entry of the queue is kept for drop entries,
-so a drop always finds room. A drop entry stands for every fragment of the
-chip dropped since the entry before it, up to the one with its TRIG_ID. A
-dropped fragment whose TRIG_ID is not queued in the trigger queue (section
-4.1) in the cycle its entry would be written leaves no entry and changes
-none, because the merge would find that entry stale and the triggers of the
-drops before it would lose their TRUNCATED flag.
-Nothing ever stalls a chip link.
+merge sees it in the cycle after it is written. If the last entry of the
+queue is already a drop entry and is not at the head, that entry takes the
+new TRIG_ID instead. A drop entry at the head is never changed, because the
+merge may be deciding on it. The sixteenth entry of the queue is kept for
+drop entries, so a drop always finds room. A drop entry stands for every
+fragment of the chip dropped since the entry before it, up to the one with
+its TRIG_ID. A dropped fragment whose TRIG_ID is not queued in the trigger
+queue (section 4.1) in the cycle its entry would be written leaves no entry
+and changes none, because the merge would find that entry stale and the
+triggers of the drops before it would lose their TRUNCATED flag. Nothing
+ever stalls a chip link.
 
 4. Triggers and Events
 ======================
