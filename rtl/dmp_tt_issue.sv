@@ -263,23 +263,25 @@ module dmp_tt_issue
   // leaving word transfers, so a record meeting a full FIFO is dropped even
   // when one leaves in that cycle.
   localparam int COUNT_W = $clog2(RECORD_FIFO_RECORDS + 1);
+  localparam int WORD_INDEX_W = $clog2(RECORD_WORDS);
+  localparam logic [WORD_INDEX_W-1:0] LAST_WORD = WORD_INDEX_W'(RECORD_WORDS - 1);
 
-  logic                 lost_r;
-  logic                 push;
-  logic                 drop;
-  logic                 pop;
-  logic                 full;
-  logic                 empty;
-  logic                 transfer;
-  logic                 tail_r;
-  entry_t               entry_in;
-  entry_t               entry_out;
-  logic   [COUNT_W-1:0] level;
+  logic                      lost_r;
+  logic                      push;
+  logic                      drop;
+  logic                      pop;
+  logic                      full;
+  logic                      empty;
+  logic                      transfer;
+  logic   [WORD_INDEX_W-1:0] word_r;
+  entry_t                    entry_in;
+  entry_t                    entry_out;
+  logic   [     COUNT_W-1:0] level;
 
   assign push     = trig_r && !full;
   assign drop     = trig_r && full;
   assign transfer = o_valid && i_ready;
-  assign pop      = transfer && tail_r;
+  assign pop      = transfer && (word_r == LAST_WORD);
 
   always_comb begin
     entry_in      = record_r;
@@ -314,9 +316,11 @@ module dmp_tt_issue
   // word of the head record on the port
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tail_r <= 1'b0;
+      word_r <= '0;
+    end else if (pop) begin
+      word_r <= '0;
     end else if (transfer) begin
-      tail_r <= !tail_r;
+      word_r <= word_r + WORD_INDEX_W'(1);
     end
   end
 
@@ -341,7 +345,7 @@ module dmp_tt_issue
   end
 
   assign o_valid      = !empty && i_rst_n;
-  assign o_data       = tail_r ? WORD_W'(tail) : WORD_W'(head);
+  assign o_data       = (word_r == '0) ? WORD_W'(head) : WORD_W'(tail);
   assign o_fifo_level = FIFO_LEVEL_W'(level);
 
   // ===========================================================================
@@ -428,10 +432,10 @@ module dmp_tt_issue
   ));
 
   a_head_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> (o_data[WORD_W-1] == !tail_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> (o_data[WORD_W-1] == (word_r == '0)));
 
   a_tail_not_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) tail_r |-> !empty);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (word_r != '0) |-> !empty);
 `endif
 
 endmodule
