@@ -14,3 +14,7 @@ lint_off -rule UNUSEDPARAM -file "*/dmp_cf_pkg.sv" -match "*'NUM_ROWS'*"
 
 // The record field functions take a whole record and read one or two fields.
 lint_off -rule UNUSEDSIGNAL -file "*/dmp_cf_pkg.sv" -match "*'rec'*"
+
+// The ring slot of a crossing is the low bits of its BCID. The slot function
+// takes the whole BCID, so its upper bits are unused by design.
+lint_off -rule UNUSEDSIGNAL -file "*/dmp_tt_pkg.sv" -match "*'xing'*"
