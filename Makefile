@@ -179,8 +179,29 @@ formal:
 	  grep "DONE" $(FORMAL_DIR)/$$job.log || { tail -20 $(FORMAL_DIR)/$$job.log; status=1; }; \
 	done; exit $$status
 
+# A model passes only with exit 0, "No error found" and a state count in its
+# log, within MODEL_TIME seconds.
+MODEL_DIR  := $(BUILD_DIR)/model
+MODEL_TIME ?= 300
+MODELS     := $(basename $(notdir $(wildcard dv/model/*.m)))
+
 model:
-	dv/model/run.sh -o $(BUILD_DIR)/model -t 300
+	@test -n "$(MODELS)" || { echo "model: no models in dv/model"; exit 1; }
+	@mkdir -p $(MODEL_DIR)
+	@status=0; for name in $(MODELS); do \
+	  out=$(MODEL_DIR)/$$name; \
+	  if ! rumur --colour off dv/model/$$name.m --output $$out.c > $$out.gen.log 2>&1 || \
+	     ! cc -std=c11 -O2 -mcx16 $$out.c -o $$out -lpthread >> $$out.gen.log 2>&1; then \
+	    tail -20 $$out.gen.log; echo "model $$name: FAIL, checker did not build"; status=1; continue; \
+	  fi; \
+	  start=$$(date +%s); timeout $(MODEL_TIME) $$out > $$out.log 2>&1; code=$$?; \
+	  states=$$(sed -n 's/^[[:space:]]*\([0-9][0-9]*\) states, .*/\1/p' $$out.log | tail -1); \
+	  if [ $$code -eq 0 ] && grep -q "No error found" $$out.log && [ -n "$$states" ]; then \
+	    echo "model $$name: pass, $$states states, $$(( $$(date +%s) - start )) s"; \
+	  else \
+	    echo "model $$name: FAIL, exit $$code, see $$out.log"; status=1; \
+	  fi; \
+	done; exit $$status
 
 # -----------------------------------------------------------------------------
 # Layout
