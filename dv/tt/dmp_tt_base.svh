@@ -13,6 +13,7 @@ localparam int          TT_MIN_SPACING     = 4;
 localparam int          TT_BCIDS           = 4096;
 localparam int          TT_SLOTS           = 128;
 localparam int          TT_SPAN_AHEAD      = 16;
+localparam int          TT_RETIRE_BEHIND   = 97;
 localparam int          TT_BINS            = 512;
 localparam int          TT_BIN_COLUMNS     = 32;
 localparam int          TT_BIN_ROWS        = 16;

@@ -39,10 +39,8 @@ class dmp_tt_env;
   bit          read_open;
   longint      read_expect;
   bit          hold_first;
-  bit          hold_second;
   bit [7:0]    locked_first;
   int          level_first;
-  bit          read_second;
 
   // record port
   bit          prev_valid;
@@ -272,9 +270,8 @@ class dmp_tt_env;
     locked = data[7:0];
     if ((data & 32'hFFE0_FE00) != 0) fail($sformatf("STATUS reads %08h, reserved bits set", data));
     if (locked != locked_first) fail($sformatf("STATUS.LOCKED reads %02h, port %02h", locked, locked_first));
-    if (data[8] != hold_first && data[8] != hold_second)
-      fail($sformatf("STATUS.HOLD reads %0b, hold %0b and %0b in the first two access cycles", data[8], hold_first,
-                     hold_second));
+    if (data[8] != hold_first) fail($sformatf("STATUS.HOLD reads %0b, hold %0b in the first access cycle", data[8],
+                                              hold_first));
     // counted apart, so that a steady level fault leaves room for the others
     if (int'(data[20:16]) != level_first) begin
       level_errors++;
@@ -330,6 +327,7 @@ class dmp_tt_env;
     dmp_tt_apb_request answered;
     bit                bc_reset;
     bit                hold_now;
+    int                level_start;
 
     if (!rst_n) begin
       if (cycle_out > 0 || cycle == 0) resets++;
@@ -347,7 +345,8 @@ class dmp_tt_env;
 
     answered = apb.sample(vif, cycle, rst_n);
     bc_reset = bc_now || (answered != null && answered.write && !answered.slverr && answered.addr == TT_ADDR_BC_RST);
-    hold_now = model.hold || bc_reset;
+    hold_now    = model.hold || bc_reset;
+    level_start = model.fifo_level();
     model.step(cycle, bc_reset, vif.busy);
 
     trigger_check();
@@ -362,20 +361,14 @@ class dmp_tt_env;
                model.expect_trig, model.expect_id);
     if (trace && bc_reset) $display("trace: cycle %0d: bunch-crossing reset", cycle);
 
-    // values of a read's first access cycle
-    if (read_second) begin
-      hold_second = hold_now;
-      read_second = 1'b0;
-    end
+    // values of a read's first access cycle, FIFO_LEVEL from its start
     if (apb.state == dmp_tt_apb::APB_ACCESS && apb.access_cycles == 1 && !apb.current.write &&
         !refused(1'b0, apb.current.addr, 0)) begin
       read_open    = 1'b1;
       read_expect  = read_value(apb.current.addr);
       hold_first   = hold_now;
-      hold_second  = hold_now;
-      read_second  = 1'b1;
       locked_first = 8'(vif.plane_locked);
-      level_first  = model.fifo_level();
+      level_first  = level_start;
     end
 
     for (int p = 0; p < TT_PLANES; p++)
@@ -627,7 +620,7 @@ class dmp_tt_env;
              model.trig_counts[TC_POSITIVE], model.trig_counts[TC_ISSUED], model.trig_counts[TC_FORCED],
              model.trig_counts[TC_VETOED], model.trig_counts[TC_SUPPRESSED], model.trig_counts[TC_RECORDS_LOST]);
     $display("env: forced records without a decision %0d, highest FIFO level read %0d, busy cycles %0d",
-             model.unchecked_bcid, level_highest, busy.busy_cycles);
+             model.forced_undecided, level_highest, busy.busy_cycles);
     $display("env: errors: outputs %0d, FIFO_LEVEL %0d, other %0d, APB %0d, model %0d", output_errors,
              level_errors, errors - output_errors, apb.errors, model.errors);
     cover_report();

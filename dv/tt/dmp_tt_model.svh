@@ -167,7 +167,7 @@ class dmp_tt_model;
 
   // figures
   longint             issued;
-  longint             unchecked_bcid;
+  longint             forced_undecided;
   longint             bc_resets;
   longint             words_acted;
   int                 errors;
@@ -378,8 +378,9 @@ class dmp_tt_model;
     for (int p = 0; p < planes; p++) plane_cycle(p, 1'b1);
     hold_until_count = h - 1;
     decide_from      = 2 * cfg.trig_delay + cfg.window;
-    bundle_start     = 1'b0;
-    if (phase == TT_XING_CYCLES - 1) capture_bundle();
+
+    // the bundle of the new crossing 0, without a decision
+    bundle       = cfg;
     bundle_start = 1'b0;
   endfunction
 
@@ -389,8 +390,10 @@ class dmp_tt_model;
   function void crossing_start();
     int ahead;
     int slot_ahead;
+    int oldest;
     ahead      = (bcid + TT_SPAN_AHEAD) % TT_BCIDS;
     slot_ahead = ahead % TT_SLOTS;
+    oldest     = tt_bcid(bcid - TT_RETIRE_BEHIND);
     decision   = null;
 
     if (bundle_start) begin
@@ -411,14 +414,14 @@ class dmp_tt_model;
     for (int p = 0; p < planes; p++) plane[p].slot_valid[slot_ahead] = 1'b0;
     for (int p = 0; p < planes; p++) begin
       dmp_tt_plane_model pm = plane[p];
-      if (pm.open_valid && (pm.open_xing == ahead || (decision != null && pm.open_xing == decision.xing))) begin
-        if (pm.open_xing == ahead) cover_retire_time++;
+      if (pm.open_valid && (pm.open_xing == oldest || (decision != null && pm.open_xing == decision.xing))) begin
+        if (pm.open_xing == oldest) cover_retire_time++;
         else cover_retire_decision++;
         pm.open_valid = 1'b0;
         if (pm.mode == MODE_TAKE) pm.mode = MODE_LATE;
       end
-      if (pm.snap_valid && (pm.snap_xing == ahead || (decision != null && pm.snap_xing == decision.xing))) begin
-        if (pm.snap_xing == ahead) cover_retire_time++;
+      if (pm.snap_valid && (pm.snap_xing == oldest || (decision != null && pm.snap_xing == decision.xing))) begin
+        if (pm.snap_xing == oldest) cover_retire_time++;
         else cover_retire_decision++;
         pm.snap_valid = 1'b0;
       end
@@ -578,11 +581,11 @@ class dmp_tt_model;
     tail[8:0]   = 9'(trig.first_bin);
     fifo_words.push_back(head);
     fifo_words.push_back(tail);
-    fifo_masks.push_back(trig.decided ? 32'hFFFF_FFFF : 32'hFFF0_00FF);
+    fifo_masks.push_back(32'hFFFF_FFFF);
     fifo_masks.push_back(32'hFFFF_FFFF);
     fifo_entries++;
     record_lost = 1'b0;
-    if (!trig.decided) unchecked_bcid++;
+    if (!trig.decided) forced_undecided++;
   endfunction
 
   // a word transferred at the record port, after the cycle's step

@@ -924,6 +924,27 @@ class dmp_tt_tests;
       settle();
       if (triggers_since(since) != 1) env.fail("no trigger from a whole track after TRIG_DELAY was lowered");
     end
+
+    // An open map of a crossing skipped by a lower TRIG_DELAY, closed more
+    // than 112 crossings later, must not land in the slot of the live
+    // crossing 128 on: it is retired 97 crossings after its own.
+    for (int round = 0; round < 2; round++) begin
+      longint since;
+      longint first;
+      env.write_ok(TT_ADDR_TRIG_DELAY, 96);
+      settle(100);
+      since = env.cycle;
+      first = xing_ahead(1);
+      track(1, 200, 100, 8'h01);
+      env.wait_crossings(20);
+      env.write_ok(TT_ADDR_TRIG_DELAY, 10);
+      track(int'(first + 110 + 10 * round - xing_ahead(0)), 400, 30, 8'h01);
+      track(int'(first + 128 - xing_ahead(0)), 200, 100, 8'h3E);
+      env.wait_crossings(int'(first + 160 - xing_ahead(0)));
+      if (triggers_since(since) != 0)
+        env.fail($sformatf("%0d triggers from an open map closed after its crossing was skipped",
+                           triggers_since(since)));
+    end
     settle();
   endtask
 
