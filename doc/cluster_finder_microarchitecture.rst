@@ -142,7 +142,7 @@ buffer, measured by ``make test``.
 7. Register File
 ================
 
-The register file keeps the EOC's access pipeline. An access phase is taken
+The register file uses the EOC's access pipeline, ``dmp_apb_access``. An access phase is taken
 once, decoded and read in the next cycle, refused or selected in the one
 after, and answered in the fourth cycle of the access phase. CTRL drives
 ``o_cfg`` from its register, written at the end of the answering cycle.

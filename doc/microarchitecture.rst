@@ -247,4 +247,7 @@ cycles per line, and the load writes CAL_OFS in a crossing's first cycle.
 APB3 slave with a registered response, so every access has at least one wait
 state. It holds the configuration (``cfg_t``), CAL_OFS, the counters and the
 status registers, and turns BC_RST and MODE writes into one-cycle strobes in
-the cycle of ``o_pready``.
+the cycle of ``o_pready``. The access pipeline (capture, decode, select,
+answer and reset gating) is ``dmp_apb_access``, which the companion blocks'
+register files share. The EOC holds its select stage while a CAL_HIST read
+waits for the histogram RAM.
