@@ -7,7 +7,8 @@
 #   -s SEED    key of the draw (first draw: dampier-eoc-mutants-1)
 #   -o TABLE   table to write (default: dv/mutants/mutants.tsv)
 #   -a COUNT   add COUNT rows to an existing table, with a seed of its own
-#   -b BLOCK   units to draw from: eoc (default), cluster_finder or concentrator
+#   -b BLOCK   units to draw from: eoc (default), cluster_finder, concentrator or
+#              track_trigger
 #
 # The draw depends only on the seed and the RTL. A table is never overwritten:
 # a later draw adds rows after the live ones, skips lines that a row already
@@ -37,6 +38,7 @@ case $block in
               regfile timebase fifo ram_sp) ;;
   cluster_finder) units=(cf_input cf_table cf_walk cf_encode cf_output cf_regfile) ;;
   concentrator) units=(mc_rx mc_chip_buffer mc_trigger mc_merge mc_framer mc_link mc_regfile) ;;
+  track_trigger) units=(tt_rx tt_map tt_coinc tt_issue tt_regfile) ;;
   *) echo "error: no block $block" >&2; exit 2 ;;
 esac
 if ((append == 0)); then
@@ -264,9 +266,17 @@ sed 's/^/  /' "$work/counts"
 # without a testbench of their own are caught by the top-level test aimed at
 # their function, else by the random stream. The EOC's flop array is used by
 # the small build only, and reset values and reloaded offsets are seen only by
-# the test that resets under traffic.
+# the test that resets under traffic. Track trigger units are caught by the
+# random runs of their unit testbenches, the record FIFO by the run that
+# fills it.
 catching_test() {
   case $1:$2 in
+    tt_rx:* | tt_map:*)                                 echo test:tt_plane_random_s1 ;;
+    tt_coinc:*)                                         echo test:tt_coinc_random_s1 ;;
+    tt_issue:*push* | tt_issue:*drop* | tt_issue:*lost* | tt_issue:*full* | tt_issue:*pop* | \
+      tt_issue:*word_r* | tt_issue:*level*)             echo test:tt_issue_full ;;
+    tt_issue:*)                                         echo test:tt_issue_random_s1 ;;
+    tt_regfile:*)                                       echo test:tt_regfile_random_s1 ;;
     mc_rx:* | mc_chip_buffer:*)                         echo test:mc_rx_random_s1 ;;
     mc_trigger:* | mc_merge:*)                          echo test:mc_merge_random_s1 ;;
     mc_framer:* | mc_link:*)                            echo test:mc_link_random_s1 ;;
