@@ -24,10 +24,11 @@ module dmp_tt_coinc
   // ===========================================================================
   // Slices and stages
   // ===========================================================================
-  // Two slices of eight bin rows enter in cycles 5 and 6. Each passes five
-  // stages: dilation, plane count with groups of four bins, rows, slice, and
-  // the merge into the result, which the last slice reaches in cycle 10.
-  localparam int SLICE_ROWS = 8;
+  // Four slices of four bin rows enter in cycles 5 to 8. Each passes three
+  // stages: dilation, plane count with the first bin and count of each bin
+  // row, and the slice merged into the result, which the last slice reaches
+  // in cycle 10.
+  localparam int SLICE_ROWS = 4;
   localparam int NUM_SLICES = BIN_ROWS / SLICE_ROWS;
   localparam int SLICE_W = $clog2(NUM_SLICES);
   localparam int SLICE_ROW_W = $clog2(SLICE_ROWS);
@@ -35,7 +36,7 @@ module dmp_tt_coinc
   localparam int SPAN_ROWS = SLICE_ROWS + 2 * HALO_ROWS;
   localparam int ENTER_FIRST_CYCLE = MAP_READY_CYCLE;
   localparam int ENTER_LAST_CYCLE = MAP_READY_CYCLE + NUM_SLICES - 1;
-  localparam int NUM_STAGES = 5;
+  localparam int NUM_STAGES = 3;
 
   localparam int GROUP_BINS = 4;
   localparam int GROUPS_PER_ROW = BIN_COLUMNS / GROUP_BINS;
@@ -49,8 +50,7 @@ module dmp_tt_coinc
   typedef logic [SLICE_W-1:0] slice_index_t;
   typedef logic [BIN_COUNT_W-1:0] bin_count_t;
 
-  // Empty nodes of the priority tree are all zero, so that a negative
-  // decision gives a first bin and mask of 0 without a further mux.
+  // Nodes of the priority tree without a coincident bin are all zero.
   typedef struct packed {
     logic                     any;
     logic [GROUP_INDEX_W-1:0] index;
@@ -167,54 +167,42 @@ module dmp_tt_coinc
   end
 
   // ===========================================================================
-  // Stage 2: plane count and groups of four bins
-  // ===========================================================================
-  group_t group_nxt[SLICE_ROWS][GROUPS_PER_ROW];
-  group_t group_r  [SLICE_ROWS][GROUPS_PER_ROW];
-
-  always_comb begin
-    for (int r = 0; r < SLICE_ROWS; r++) begin
-      for (int g = 0; g < GROUPS_PER_ROW; g++) begin
-        group_t node;
-        node = '0;
-        for (int i = GROUP_BINS - 1; i >= 0; i--) begin
-          planes_t planes;
-          logic    coincident;
-          for (int p = 0; p < NUM_PLANES; p++) planes[p] = dilated_r[p][r][g*GROUP_BINS+i];
-          coincident = plane_count(planes) >= i_dec.min_planes;
-          if (coincident) begin
-            node.any   = 1'b1;
-            node.index = GROUP_INDEX_W'(i);
-            node.mask  = planes;
-          end
-          node.count += GROUP_COUNT_W'(coincident);
-        end
-        group_nxt[r][g] = node;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    group_r <= group_nxt;
-  end
-
-  // ===========================================================================
-  // Stage 3: bin rows
+  // Stage 2: plane count, groups of four bins and bin rows
   // ===========================================================================
   row_t row_nxt[SLICE_ROWS];
   row_t row_r  [SLICE_ROWS];
 
   always_comb begin
     for (int r = 0; r < SLICE_ROWS; r++) begin
-      row_t node;
+      group_t group[GROUPS_PER_ROW];
+      row_t   node;
+
+      // groups of four bins
+      for (int g = 0; g < GROUPS_PER_ROW; g++) begin
+        group[g] = '0;
+        for (int i = GROUP_BINS - 1; i >= 0; i--) begin
+          planes_t planes;
+          logic    coincident;
+          for (int p = 0; p < NUM_PLANES; p++) planes[p] = dilated_r[p][r][g*GROUP_BINS+i];
+          coincident = plane_count(planes) >= i_dec.min_planes;
+          if (coincident) begin
+            group[g].any   = 1'b1;
+            group[g].index = GROUP_INDEX_W'(i);
+            group[g].mask  = planes;
+          end
+          group[g].count += GROUP_COUNT_W'(coincident);
+        end
+      end
+
+      // bin row
       node = '0;
       for (int g = GROUPS_PER_ROW - 1; g >= 0; g--) begin
-        if (group_r[r][g].any) begin
+        if (group[g].any) begin
           node.any    = 1'b1;
-          node.column = BIN_COLUMN_W'(g * GROUP_BINS) | BIN_COLUMN_W'(group_r[r][g].index);
-          node.mask   = group_r[r][g].mask;
+          node.column = BIN_COLUMN_W'(g * GROUP_BINS) | BIN_COLUMN_W'(group[g].index);
+          node.mask   = group[g].mask;
         end
-        node.count += ROW_COUNT_W'(group_r[r][g].count);
+        node.count += ROW_COUNT_W'(group[g].count);
       end
       row_nxt[r] = node;
     end
@@ -225,31 +213,23 @@ module dmp_tt_coinc
   end
 
   // ===========================================================================
-  // Stage 4: slice
+  // Stage 3: slice and merge into the result
   // ===========================================================================
-  slice_t slice_nxt;
-  slice_t slice_data_r;
+  slice_t slice_data;
 
   always_comb begin
-    slice_nxt = '0;
+    slice_data = '0;
     for (int r = SLICE_ROWS - 1; r >= 0; r--) begin
       if (row_r[r].any) begin
-        slice_nxt.any    = 1'b1;
-        slice_nxt.row    = SLICE_ROW_W'(r);
-        slice_nxt.column = row_r[r].column;
-        slice_nxt.mask   = row_r[r].mask;
+        slice_data.any    = 1'b1;
+        slice_data.row    = SLICE_ROW_W'(r);
+        slice_data.column = row_r[r].column;
+        slice_data.mask   = row_r[r].mask;
       end
-      slice_nxt.count += SLICE_COUNT_W'(row_r[r].count);
+      slice_data.count += SLICE_COUNT_W'(row_r[r].count);
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    slice_data_r <= slice_nxt;
-  end
-
-  // ===========================================================================
-  // Stage 5: merge into the result
-  // ===========================================================================
   // An earlier slice keeps its first bin. The count saturates at each merge,
   // which gives the same result as saturating the total.
   localparam int LAST = NUM_STAGES - 2;
@@ -268,16 +248,16 @@ module dmp_tt_coinc
   assign first_slice = slice_r[LAST] == slice_index_t'(0);
   assign last_slice  = slice_r[LAST] == slice_index_t'(NUM_SLICES - 1);
   assign prior       = first_slice ? '0 : total_r;
-  assign count_sum   = SUM_COUNT_W'(prior.count) + SUM_COUNT_W'(slice_data_r.count);
+  assign count_sum   = SUM_COUNT_W'(prior.count) + SUM_COUNT_W'(slice_data.count);
 
   always_comb begin
-    merged.any = prior.any || slice_data_r.any;
+    merged.any = prior.any || slice_data.any;
     if (prior.any) begin
       merged.first_bin = prior.first_bin;
       merged.mask      = prior.mask;
-    end else if (slice_data_r.any) begin
-      merged.first_bin = {slice_r[LAST], slice_data_r.row, slice_data_r.column};
-      merged.mask      = slice_data_r.mask;
+    end else if (slice_data.any) begin
+      merged.first_bin = {slice_r[LAST], slice_data.row, slice_data.column};
+      merged.mask      = slice_data.mask;
     end else begin
       merged.first_bin = '0;
       merged.mask      = '0;
@@ -348,7 +328,7 @@ module dmp_tt_coinc
 
   always_ff @(posedge i_clk) begin
     if (live_r[LAST]) begin
-      check_total_r <= (first_slice ? '0 : check_total_r) + (SUM_COUNT_W + 1)'(slice_data_r.count);
+      check_total_r <= (first_slice ? '0 : check_total_r) + (SUM_COUNT_W + 1)'(slice_data.count);
     end
   end
 
