@@ -1367,18 +1367,37 @@ class dmp_mc_model;
     world.dirty = 1'b1;
     entry.maybe = 1'b0;
     if (stored) return;
+    entry.drop  = 1'b1;
+    entry.words = {};
     if (entry.maybe_queued == 0) begin
-      world.entries.delete(i);
-      world.taken_by.delete(i);
-      world.leave_lo.delete(i);
-      world.leave_fixed_hi.delete(i);
-      world.leave_known.delete(i);
-      world.read_later.delete(i);
+      remove_entry(world, i);
       return;
     end
-    entry.drop  = 1'b1;
-    entry.loose = 1'b1;
-    entry.words = {};
+
+    // A drop entry before it that was last in the queue and not at its head
+    // takes the ID instead, by the bounds known now. Where that stays open,
+    // the entry counts as at most present.
+    if (entry.maybe_queued < 0) entry.loose = 1'b1;
+    else if (i > 0 && world.entries[i-1].drop) begin
+      int choice;
+      choice = drop_choice(world, world.entries[i-1].serial, entry.close_cycle, entry.vis_lo);
+      if (choice == 1) begin
+        rename_drop(world, i - 1, entry.ids[0], entry.vis_lo);
+        remove_entry(world, i);
+      end else if (choice == 2) begin
+        entry.loose = 1'b1;
+      end
+    end
+  endfunction
+
+  function void remove_entry(dmp_mc_world world, int i);
+    world.entries.delete(i);
+    world.taken_by.delete(i);
+    world.leave_lo.delete(i);
+    world.leave_fixed_hi.delete(i);
+    world.leave_known.delete(i);
+    world.read_later.delete(i);
+    world.dirty = 1'b1;
   endfunction
 
   // A read of FRAGMENTS or TRUNCATED settles the fragments whose steps are
@@ -1420,7 +1439,7 @@ class dmp_mc_model;
           world.count[f].settle(2 * (tags[k] / 2), stored);
           world.count[f].settle(2 * (tags[k] / 2) + 1, !stored);
         end
-        maybe_read++;
+        if (w == 0) maybe_read++;
       end
     end
   endfunction
@@ -1751,9 +1770,10 @@ class dmp_mc_model;
         if (!e.chip_done[c]) done = 1'b0;
         if (chip_lo > lo) lo = chip_lo;
       end
-      // the header is offered two cycles after the last decision, and the
-      // event is built the cycle after its last word
-      if (lo + 3 > e.build_lo) e.build_lo = lo + 3;
+      // The header is offered two cycles after the last decision, the framer
+      // takes at most a word a cycle, a block is at least its chip header,
+      // and the event is built the cycle after its last word.
+      if (lo + 3 + $countones(e.sample) > e.build_lo) e.build_lo = lo + 3 + $countones(e.sample);
       if (e.not_built_before > e.build_lo) e.build_lo = e.not_built_before;
       if (!done) return;
       e.decided = 1'b1;
