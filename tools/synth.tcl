@@ -8,9 +8,7 @@
 lassign $argv mode top build file_list sdc out_dir
 set libraries [lrange $argv 6 end]
 
-# -----------------------------------------------------------------------------
 # Libraries and design
-# -----------------------------------------------------------------------------
 # ASAP7 platform settings: no fractional drive strengths, scan flops or
 # integrated clock gates.
 foreach library $libraries {
@@ -34,9 +32,7 @@ read_rtl -top $top {*}$parameters {*}$sources
 link_design $top
 read_sdc $sdc
 
-# -----------------------------------------------------------------------------
 # Build
-# -----------------------------------------------------------------------------
 # The build aims at 90% of the period by its own layout estimate. It otherwise
 # trades all spare time for area, and report_checks, which times with longer
 # wires and less repair, then shows its latest paths 50 to 150 ps short. The
@@ -50,9 +46,7 @@ if {$mode eq "unit"} {
 }
 write_verilog $out_dir/$top.v
 
-# -----------------------------------------------------------------------------
 # Reports
-# -----------------------------------------------------------------------------
 foreach {title command} {
   results        report_results
   area           report_design_area
