@@ -165,17 +165,15 @@ def prove(args, spec):
 
 def main():
     parser = argparse.ArgumentParser(description="Prove netlists equal to their RTL.")
-    parser.add_argument("--out", required=True, help="work folder of all runs")
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--summary")
     parser.add_argument("--run", action="append", default=[], help="name:top:build_enum:file_list:netlist:stages")
-    parser.add_argument("--lib", action="append", default=[], help="Liberty file")
-    parser.add_argument("--clock", default="i_clk")
+    parser.add_argument("--lib", action="append", default=[])
     parser.add_argument("--golden-x", choices=("free", "dont_care"), default="free")
-    parser.add_argument("--budget", type=int, default=1800, help="seconds per run")
-    parser.add_argument("--threads", type=int, default=2)
-    parser.add_argument("--gatesyn", default="gatesyn")
-    parser.add_argument("--eqcheck", default="eqcheck")
-    parser.add_argument("--summary", help="table of results")
     parser.add_argument("--fault", action="store_true", help="a copy with complemented output drivers must differ")
+    for name, default in (("clock", "i_clk"), ("budget", 1800), ("threads", 2), ("gatesyn", "gatesyn"),
+                          ("eqcheck", "eqcheck")):
+        parser.add_argument("--" + name, type=type(default), default=default)
     args = parser.parse_args()
     if not args.run:
         print("eqcheck: no runs")
