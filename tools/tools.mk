@@ -131,8 +131,6 @@ GL_TOP_eoc    := $(TOP)
 GL_TOP_cf     := $(CF_TOP)
 GL_TOP_mc     := $(MC_TOP)
 GL_BUILD_eoc  := large
-gl_tests       = dv/gl/$(if $(filter eoc,$(1)),,$(1)_)tests.list
-gl_files       = dv/gl/$(if $(filter eoc,$(1)),,$(1)_)gl.f
 gl_build       = $(or $(GL_BUILD_$(1)),$(1))
 gl_synth_dir   = $(BUILD_DIR)/synth/$(call gl_build,$(1))
 gl_netlist     = $(GL_DIR)/$(GL_TOP_$(1))_netlist.v
@@ -157,7 +155,6 @@ $(call gl_netlist,$(1)): $(call gl_synth_dir,$(1))/$(GL_TOP_$(1)).v
 endef
 $(foreach block,$(GL_ALL_BLOCKS),$(eval $(call gl_rules,$(block))))
 
-gatelevel_run = python3 tools/gatelevel_run.py \
-	$(foreach block,$(GL_BLOCKS),--block $(block):$(call gl_tests,$(block)):$(call gl_files,$(block)):$(call gl_netlist,$(block))) \
-	$(foreach cell,$(GL_CELLS),--library $(cell)) --out $(GL_DIR) --jobs $(JOBS) \
-	--timeout $(GL_TIMEOUT) $(if $(ONLY),--only '$(ONLY)')
+gatelevel_run = python3 tools/run_tests.py dv/gl/tests.list --out $(GL_DIR) --jobs $(JOBS) --timeout $(GL_TIMEOUT) \
+	$(if $(ONLY),--only '$(ONLY)') --results $(GL_DIR)/results.tsv \
+	$(foreach block,$(GL_BLOCKS),--netlist $(block)=$(call gl_netlist,$(block))) $(foreach cell,$(GL_CELLS),--library $(cell))
