@@ -17,7 +17,8 @@ import sys
 UNITS = {"eoc": "edge_extractor deskew word_assembler asm_lost latency_buffer lb_request slot_store event_builder "
                 "regfile timebase fifo ram_sp",
          "cluster_finder": "cf_input cf_table cf_walk cf_encode cf_output cf_regfile",
-         "concentrator": "mc_rx mc_chip_buffer mc_trigger mc_merge mc_framer mc_link mc_regfile"}
+         "concentrator": "mc_rx mc_chip_buffer mc_trigger mc_merge mc_framer mc_link mc_regfile",
+         "track_trigger": "tt_rx tt_map tt_coinc tt_issue tt_regfile"}
 OPERATORS = ["eq", "ne", "lt", "le", "gt", "ge", "and", "or", "not", "add", "sub",
              "one", "zero", "const", "if", "bor", "xor"]
 NEW = {"eq": "!=", "ne": "==", "lt": "<=", "le": "<", "gt": ">=", "ge": ">", "and": "||", "or": "&&",
@@ -36,8 +37,13 @@ MESSAGE = re.compile(r"begin[ \t]*:[ \t]*g_|\"|\$(error|fatal|warning|info|displ
 # their own are caught by the top-level test aimed at their function, else by
 # the random stream. The EOC's flop array is used by the small build only, and
 # reset values and reloaded offsets are seen only by the test that resets
-# under traffic.
-CATCHING = [("mc_rx:*|mc_chip_buffer:*", "test:mc_rx_random_s1"), ("mc_trigger:*|mc_merge:*", "test:mc_merge_random_s1"),
+# under traffic. Track trigger units are caught by the random runs of their
+# unit testbenches, the record FIFO by the run that fills it.
+CATCHING = [("tt_rx:*|tt_map:*", "test:tt_plane_random_s1"), ("tt_coinc:*", "test:tt_coinc_random_s1"),
+            ("|".join(f"tt_issue:*{word}*" for word in ("push", "drop", "lost", "full", "pop", "word_r", "level")),
+             "test:tt_issue_full"),
+            ("tt_issue:*", "test:tt_issue_random_s1"), ("tt_regfile:*", "test:tt_regfile_random_s1"),
+            ("mc_rx:*|mc_chip_buffer:*", "test:mc_rx_random_s1"), ("mc_trigger:*|mc_merge:*", "test:mc_merge_random_s1"),
             ("mc_framer:*|mc_link:*", "test:mc_link_random_s1"), ("mc_*", "test:mc_registers"),
             ("*:need_r  <= MAX_WIDTH'(1);", "top:large:reset"), ("cf_table:*|cf_walk:*", "unit:cf_table"),
             ("cf_encode:*", "unit:cf_encode"),
