@@ -227,15 +227,17 @@ retired while the mode is TAKE goes to LATE (section 4.6).
 
 A type-1 header with BCID *B* names crossing *b* = *B* + OFS_BC. With *N* the
 BCID of its action cycle, and TRIG_DELAY and WINDOW those of the decision
-bundle of that crossing (section 6.1), it is checked as follows.
+bundle of that crossing (section 6.1), it is checked as follows. Here both
+differences are taken modulo 4,096, as numbers from 0 to 4,095.
 
 .. table:: Header outcomes
 
    ======================================== ============== =========================
    Condition                                Name           Outcome
    ======================================== ============== =========================
-   *b* - *N* > 16                           out of span    mode LATE, SPAN_MAPS
-   *N* - *b* >= TRIG_DELAY - WINDOW + 1     late           mode LATE, LATE_MAPS
+   *b* - *N* from 17 to 2,048               out of span    mode LATE, SPAN_MAPS
+   *N* - *b* from TRIG_DELAY - WINDOW + 1   late           mode LATE, LATE_MAPS
+   to 2,047
    otherwise                                accepted       open map of *b*, cleared,
                                                            mode TAKE, HEADERS
    ======================================== ============== =========================
@@ -333,7 +335,9 @@ of its close (a close in cycle 11 writes in cycles 4 and 5 of the next
 crossing), so a snapshot is always free before the next one is made. A
 snapshot that is retired or cleared before its second write writes no more
 rows, and the valid bit stays clear. A write already made for a plane that is
-then disabled stands.
+then disabled stands. A slot holds each row as last written and its valid
+bit only gates the read, so a second map of one crossing (a repeated header)
+replaces the rows one at a time.
 
 6. Decision
 ===========

@@ -23,7 +23,7 @@ COVER_TABLE = re.compile(r"^\s*Cover point\s+Counted when.*?\n\s*=+[ =]*\n(.*?)\
 KINDS = ("line", "branch")
 # Blocks by module name, first match. Shared modules such as the FIFO count with the EOC.
 BLOCKS = (("cluster finder", r"^dmp_(cf_|cluster_finder)"), ("concentrator", r"^dmp_(mc_|concentrator)"),
-          ("EOC", r""))
+          ("track trigger", r"^dmp_(tt_|track_trigger)"), ("EOC", r""))
 
 
 def read_points(data_dir, out):
