@@ -302,8 +302,12 @@ module dmp_tt_coinc
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  // Planes whose dilated window map has one bin set, straight from the maps
-  function automatic planes_t planes_at(bin_t bin);
+  // Planes whose dilated window map has one bin set, straight from the maps.
+  // The maps and settings are arguments, so that the assertions pass their
+  // sampled values and not those of the next bundle.
+  function automatic planes_t planes_at(bin_t bin, map_t [NUM_PLANES-1:0] windows,
+                                        logic [ROAD_W-1:0] road_x, logic [ROAD_W-1:0] road_y,
+                                        logic [NUM_PLANES_MAX-1:0] plane_en);
     planes_t planes;
     int      row;
     int      column;
@@ -311,11 +315,11 @@ module dmp_tt_coinc
     column = int'(bin[BIN_COLUMN_W-1:0]);
     planes = '0;
     for (int p = 0; p < NUM_PLANES; p++) begin
-      for (int dr = -int'(i_dec.road_y); dr <= int'(i_dec.road_y); dr++) begin
-        for (int dc = -int'(i_dec.road_x); dc <= int'(i_dec.road_x); dc++) begin
+      for (int dr = -int'(road_y); dr <= int'(road_y); dr++) begin
+        for (int dc = -int'(road_x); dc <= int'(road_x); dc++) begin
           if (row + dr >= 0 && row + dr < BIN_ROWS && column + dc >= 0 &&
-              column + dc < BIN_COLUMNS && i_dec.plane_en[p] &&
-              i_windows[p][(row+dr)*BIN_COLUMNS+column+dc]) begin
+              column + dc < BIN_COLUMNS && plane_en[p] &&
+              windows[p][(row+dr)*BIN_COLUMNS+column+dc]) begin
             planes[p] = 1'b1;
           end
         end
@@ -361,14 +365,14 @@ module dmp_tt_coinc
       o_result.valid && o_result.positive && !i_time.bc_reset |->
       o_result.count != '0 &&
       plane_count(
-      planes_at(o_result.first_bin)
+      planes_at(o_result.first_bin, i_windows, i_dec.road_x, i_dec.road_y, i_dec.plane_en)
   ) >= i_dec.min_planes);
 
   a_mask_at_first_bin :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_result.valid && o_result.positive && !i_time.bc_reset |->
       o_result.mask == NUM_PLANES_MAX'(planes_at(
-      o_result.first_bin
+      o_result.first_bin, i_windows, i_dec.road_x, i_dec.road_y, i_dec.plane_en
   )));
 
   a_mask_enabled :
