@@ -2,34 +2,23 @@
 # signoff.tcl : per-corner slacks, cells and wiring after routing
 # =============================================================================
 
-set report_file [open $::env(REPORTS_DIR)/6_signoff.rpt w]
+set ::signoff_report [open $::env(REPORTS_DIR)/6_signoff.rpt w]
 set block [ord::get_db_block]
 set microns [$block getDbUnitsPerMicron]
-
 proc signoff_line {name value} {
-  upvar report_file report_file
-  puts $report_file [format "%-24s %s" $name $value]
+  puts $::signoff_report [format "%-24s %s" $name $value]
 }
 
-# -----------------------------------------------------------------------------
-# Cells and area
-# -----------------------------------------------------------------------------
-# Fillers, taps and end caps are left out of the count and the area.
+# Cells and macros, without fillers, taps and end caps
 set cells 0
 set macros 0
 set area 0.0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
-  if {[$master isFiller]} continue
   set type [$master getType]
-  if {[string match "CORE_*" $type] && $type ne "CORE"} continue
-  if {[string match "ENDCAP*" $type]} continue
-  if {[string match "TAPCELL*" [$master getName]]} continue
-  if {$type eq "BLOCK"} {
-    incr macros
-  } else {
-    incr cells
-  }
+  if {[$master isFiller] || ([string match "CORE_*" $type] && $type ne "CORE")
+      || [string match "ENDCAP*" $type] || [string match "TAPCELL*" [$master getName]]} continue
+  incr [expr {$type eq "BLOCK" ? "macros" : "cells"}]
   set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $microns / $microns}]
 }
 signoff_line "design" $::env(DESIGN_NAME)
@@ -37,51 +26,30 @@ signoff_line "cells" $cells
 signoff_line "macros" $macros
 signoff_line "area_um2" [format "%.1f" $area]
 
-# -----------------------------------------------------------------------------
-# Slack by corner
-# -----------------------------------------------------------------------------
+# Slack by corner, and of the reset paths, which have no exception left here
+set reset_port [get_ports i_rst_n]
 foreach corner $::env(CORNERS) {
   signoff_line "setup_slack_$corner" [format "%.1f" [worst_slack -max -corner $corner]]
   signoff_line "hold_slack_$corner" [format "%.1f" [worst_slack -min -corner $corner]]
 }
-
-# -----------------------------------------------------------------------------
-# Reset paths
-# -----------------------------------------------------------------------------
-# The reset has no exception left at this point. Its paths are reported on
-# their own, with the count of endpoints that it reaches.
-set reset_port [get_ports i_rst_n]
 foreach corner $::env(CORNERS) {
   foreach {side delay} {setup max hold min} {
     set paths [find_timing_paths -from $reset_port -path_delay $delay -scenes $corner]
-    if {[llength $paths] == 0} {
-      signoff_line "reset_${side}_slack_$corner" "untimed"
-    } else {
-      signoff_line "reset_${side}_slack_$corner" \
-        [format "%.1f" [get_property [lindex $paths 0] slack]]
-    }
+    signoff_line "reset_${side}_slack_$corner" \
+      [expr {[llength $paths] ? [format "%.1f" [get_property [lindex $paths 0] slack]] : "untimed"}]
   }
 }
-set reset_paths [find_timing_paths -from $reset_port -path_delay max \
-  -group_path_count 1000000 -endpoint_path_count 1]
-set reset_endpoints [llength $reset_paths]
-signoff_line "reset_endpoints" $reset_endpoints
+signoff_line "reset_endpoints" [llength [find_timing_paths -from $reset_port -path_delay max \
+  -group_path_count 1000000 -endpoint_path_count 1]]
 
-# -----------------------------------------------------------------------------
-# Wiring
-# -----------------------------------------------------------------------------
 # A signal net with two or more terminals and no wire is unrouted.
 set unrouted 0
 foreach net [$block getNets] {
-  if {[$net isSpecial]} continue
-  if {[$net getSigType] in {POWER GROUND}} continue
-  set terminals [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
-  if {$terminals < 2} continue
-  if {[$net getWire] eq "NULL"} {
+  if {![$net isSpecial] && [$net getSigType] ni {POWER GROUND}
+      && [llength [$net getITerms]] + [llength [$net getBTerms]] >= 2 && [$net getWire] eq "NULL"} {
     incr unrouted
   }
 }
 signoff_line "unrouted_nets" $unrouted
 signoff_line "design_is_routed" [design_is_routed]
-
-close $report_file
+close $::signoff_report
