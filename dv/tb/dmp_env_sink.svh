@@ -45,8 +45,9 @@ class dmp_sink;
   int     errors;
   bit     trace;
 
-  // first accepted type 2 header of a watched trigger ID
+  // first accepted header of a watched type and trigger ID
   bit        watch_on;
+  bit [1:0]  watch_type = 2'd2;
   bit [7:0]  watch_id;
   longint    watch_seen = -1;
 
@@ -166,7 +167,7 @@ class dmp_sink;
       if (data[31:30] == 2'd2) trigger_headers++;
       if (data[31:30] == 2'd3) timeout_headers++;
       if (data[0]) overflow_headers++;
-      if (watch_on && watch_seen < 0 && data[31:30] == 2'd2 && data[17:10] == watch_id) watch_seen = cycle;
+      if (watch_on && watch_seen < 0 && data[31:30] == watch_type && data[17:10] == watch_id) watch_seen = cycle;
     end else begin
       records++;
       fine = data[8:1];

@@ -90,7 +90,7 @@ class dmp_trig_tests;
     case (name)
       "merge_pairs", "stuck_lines", "late_trigger", "trig_overflow", "trig_bc_reset", "trig_overlap",
       "trig_latency", "trig_queue_full", "trig_burst", "trig_mode", "trig_stall_timeout",
-      "trig_evict_readout", "trig_long_gap", "ring_full", "target_stream", "target_trig":
+      "trig_evict_readout", "trig_lone_timeout", "trig_long_gap", "ring_full", "target_stream", "target_trig":
         return 1'b1;
       default: return 1'b0;
     endcase
@@ -122,6 +122,7 @@ class dmp_trig_tests;
       "trig_mode":          test_trig_mode();
       "trig_stall_timeout": test_trig_stall_timeout();
       "trig_evict_readout": test_trig_evict_readout();
+      "trig_lone_timeout":  test_trig_lone_timeout();
       "trig_long_gap":      test_trig_long_gap();
       "ring_full":          test_ring_full();
       "target_stream":      test_target_stream();
@@ -647,6 +648,83 @@ class dmp_trig_tests;
     env.matrix.stop_all();
     run_for(20 * CYCLES_PER_BC);
     env.drain();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Timeout header with no later trigger
+  // ---------------------------------------------------------------------------
+  // A trigger whose window starts before the first triggered crossing, then
+  // after three readouts one whose window was freed under a shorter LATENCY.
+  // Each is the last trigger for a while, so no later readout can carry its
+  // timeout header out. The datasheet gives no latency for the header, so the
+  // bound is the model's TRIG_TOL, the time it allows a trigger to show at the
+  // port.
+  task await_timeout_header(bit [7:0] id, longint at);
+    longint limit;
+    limit = at + TRIG_TOL;
+    while (env.sink.watch_seen < 0 && env.cycle < limit) run_for(1);
+    env.sink.watch_on = 1'b0;
+    if (env.sink.watch_seen < 0)
+      env.fail($sformatf("no timeout header for trigger %0d within %0d cycles of its cycle %0d",
+                         id, TRIG_TOL, at));
+    else
+      $display("test: timeout header of trigger %0d %0d cycles after it", id, env.sink.watch_seen - at);
+  endtask
+
+  function bit [7:0] lone_timeout_at(longint at);
+    bit [7:0] id;
+    id                  = trigger_at(at);
+    env.sink.watch_type = 2'd3;
+    env.sink.watch_id   = id;
+    env.sink.watch_seen = -1;
+    env.sink.watch_on   = 1'b1;
+    env.sb.require_timeout(id);
+    return id;
+  endfunction
+
+  task test_trig_lone_timeout();
+    longint         c;
+    longint         at;
+    bit [7:0]       ids[2];
+    dmp_model_epoch last;
+
+    bring_up(1'b1, MODE_OFF);
+    env.set_trg_cfg(20, 2);
+    env.set_mode(MODE_TRIGGERED);
+    env.matrix.start_all();
+
+    // window before triggered mode
+    c      = current_xing() + 2;
+    at     = xing_cycle(c) + env.rng.range(0, 11);
+    ids[0] = lone_timeout_at(at);
+    await_timeout_header(ids[0], at);
+
+    // readouts
+    run_for(30 * CYCLES_PER_BC);
+    for (int k = 0; k < 3; k++) begin
+      void'(trigger_at(xing_cycle(current_xing() + 2) + env.rng.range(0, 11)));
+      run_for(10 * CYCLES_PER_BC);
+    end
+
+    // window freed under LATENCY 20
+    env.set_trg_cfg(40, 2);
+    c      = current_xing() + 2;
+    at     = xing_cycle(c) + env.rng.range(0, 11);
+    ids[1] = lone_timeout_at(at);
+    await_timeout_header(ids[1], at);
+    env.matrix.stop_all();
+    env.drain();
+
+    // both predicted as timeouts, not accepted in place of a readout
+    env.model.compute(env.cycle);
+    last = env.model.epochs[$];
+    foreach (ids[i]) begin
+      bit predicted;
+      predicted = 1'b0;
+      foreach (last.trig_groups[g])
+        if (last.trig_groups[g].id == ids[i] && last.trig_groups[g].timeout) predicted = 1'b1;
+      if (!predicted) env.fail($sformatf("model predicts no timeout header for trigger %0d", ids[i]));
+    end
   endtask
 
   // ---------------------------------------------------------------------------
