@@ -239,6 +239,13 @@ sector, and dense traffic means words every 5 ns on every sector.
    trig_evict_readout LATENCY 20, WINDOW 4, dense window crossings, the output
                       stalled past the index depth right after the trigger's
                       first header; the readout must end with a timeout header
+   trig_lone_timeout  LATENCY 20, WINDOW 2, rated traffic, a trigger whose
+                      window starts before triggered mode, three readouts,
+                      then LATENCY 40 and a trigger whose window was freed
+                      under LATENCY 20. No trigger follows either one, and
+                      each type 3 header must be predicted by the model and
+                      leave within 64 cycles of its trigger (the trigger
+                      tolerance of section 1.4)
    trig_long_gap      LATENCY 20, WINDOW 3, sparse traffic (1 M words/s per
                       sector) with rated traffic around two triggers in
                       crossings 29,990 and 65,990, so 36,000 crossings pass
