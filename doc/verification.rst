@@ -1138,6 +1138,4 @@ both tests, with the reset value of EVENT_TIMEOUT (9,600 cycles). The EOC
 sent no idle word inside any readout, so the IDLE_CLOSE rule holds
 with its whole margin of 16 words at this link rate. Both EOCs' scoreboards
 found no error, and no block of chips 0 and 1 was STALE, MISSING, LATE or
-TRUNCATED. The figures above are from the simulator of record. Verilator
-has not run mc_chained_short since the concentrator's STATUS and counter
-reads were added to it.
+TRUNCATED. Verilator gives the same figures for mc_chained_short.
