@@ -280,3 +280,108 @@ The findings and their covering tests and model runs are listed below.
      - Descriptors of about 69 bits (ID, BCID, four record counts, length, flags) in queues of 16 for 8 chips are about 8.8 k flops and 26 k cells, taking the block past the whole-block layout limit of 40,000 cells.
      - Record counts are written into the stored crossing headers and the chip header's contents into a reserved word at the fragment's start, so a descriptor holds only the ID, the length and a drop bit (18 bits). Synthesis gives 49,402 cells all the same, mostly in the eight receivers (about 2,200 cells each) and the registers (10,132), so the block is past the limit and its layout goes unit by unit.
      - make synth (run mc), the README's known-issues list
+
+7. Findings of the Concentrator Code Review
+===========================================
+
+The concentrator's RTL and testbench were read again once they were in
+place, against the plan and the datasheet. The findings, their fixes and
+their covering tests are listed below.
+
+.. list-table:: Concentrator code review
+   :header-rows: 1
+   :widths: 5 8 30 30 27
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covering test
+   * - MR1
+     - high
+     - A chip's lock falls while an event waits on it. The merge read the lock at the port and decided an empty LINK block two cycles before the receiver queued the fragment that the loss had closed, so that fragment went stale and the chip's data of the trigger was lost.
+     - The receiver reports a chip as down only once it has no open fragment and no close on its way, so the closed fragment, flagged LINK, becomes the chip's block of the waiting event. The receiver asserts that a chip is never down before such a fragment is queued.
+     - mc_lock_open (lock falls in mid-fragment while its event waits), mc_lock_idle (no fragment open), mc_lock_close (lock falls in the cycle a fragment closes), mc_rx_random_s1 to _s3 (down checked in every cycle)
+   * - MR2
+     - medium
+     - The default EVENT_TIMEOUT of 3,840 cycles was below an EOC's own worst triggered backlog (16 queued and 8 reading triggers, about 7,800 cycles at the chip link's word rate), so rated traffic gave LATE blocks at about 1e-5 per trigger and chip.
+     - The reset value is derived from that backlog with margin (9,600 cycles, inside the 15-bit deadline stamp), and the derivation is in the datasheet.
+     - mc_target_lossless and mc_target_chained print the trigger queue's highest level at the default and show that it never fills
+   * - MR3
+     - medium
+     - The retry target's checker could not follow fragments that a full chip buffer dropped during a replay timeout, so it reported errors where the DAQ end had delivered every event once and in order, and the target stood as a miss.
+     - The reference model settles such a drop from the delivered block and the chip's counters and checks that the buffer could have been full there. REPLAY_TIMEOUT's reset value is set from the rated round trip, with the reason in the datasheet.
+     - mc_retry_target (events, records, corrupted frames, lost return words, drops followed and 0 errors)
+   * - MR4
+     - low
+     - The cycles in which a taken fragment's words are freed, a drop entry is written and each counter group steps, the counts on a disabled chip, the rate check across a disable, an IDLE_CLOSE write during an idle run and the sampling of STATUS.LOCKED were not stated, so counter reads under link traffic were checked only away from link events.
+     - Each rule is stated once in the datasheet, and counter reads are checked in every cycle against the steps each read counts.
+     - mc_registers, mc_link_top_random_s1 to _s3, mc_lossless_short and every top-level concentrator test (counter reads under traffic)
+   * - MR5
+     - low
+     - The APB access pipeline stood three times, in the EOC, cluster finder and concentrator register files, so a fix in one could miss the others.
+     - One module, ``dmp_apb_access``, serves all three register files and the track trigger's, with a hold input for the EOC's CAL_HIST reads.
+     - Every EOC, cluster finder and concentrator test with APB traffic, the register files' mutant rows, their layout and equivalence runs (make pnr, make equiv)
+   * - MR6
+     - low
+     - The regression list called a passing test expected to fail in a comment.
+     - The comment is removed.
+     - cf_counter_reads
+
+8. Findings of the Track Trigger Review
+=======================================
+
+The plan of the telescope track trigger was reviewed the same way before its
+design, against the requirements and the EOC's geometry, time base and output
+stream. The findings, with two found while the units were designed (TV1 and
+TV2), are listed below.
+
+.. list-table:: Track trigger review
+   :header-rows: 1
+   :widths: 5 8 30 30 27
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covering test
+   * - TT1
+     - high
+     - A track at BCID 100 in all six planes, then a quiet beam: crossing 100 stayed open in every receiver because no later header came. Decision 100 triggered, and 4,096 crossings later decision "100" read the same open maps and triggered again. A late close after such a gap could also pass the late check and fill a live slot.
+     - At the start of the last decision that reads a crossing, its open map or snapshot is retired in every plane: no later decision takes it, and its close writes nothing and is not counted. The dead time is a down counter, not a BCID difference.
+     - tt_open_quiet (one track, then more than 4,096 quiet crossings with no second trigger, and a late header after a gap of just under 4,096), tt_plane_retire
+   * - TT2
+     - high
+     - WINDOW 2, DEADTIME 1: a track wholly in *Y* made decisions *Y* - 1 and *Y* positive, and one crossing between them was not "fewer than 1", so every track was triggered twice.
+     - A positive decision of *X* is suppressed when *X* minus the crossing of the last issued trigger is between 1 and DEADTIME, and 0 turns the dead time off.
+     - tt_twin (WINDOW 2 twin at DEADTIME 0, 1 and 2), tt_target_efficiency (one trigger per track)
+   * - TT3
+     - high
+     - TRIG_DELAY lowered from 96 to 40 at crossing 1,000: crossings 904 to 959 were never decided and kept valid slots, so crossing 1,032 took the old map of 904 in a plane that sent nothing for it, and a fake trigger issued. A plane disabled and re-enabled left the same kind of slots.
+     - In cycle 0 of every crossing *N* the valid bit of slot (*N* + 16) mod 128 is cleared in every plane, enabled or not.
+     - tt_delay_lower, tt_disable_plane (each followed by the crossings that share the old slots), tt_plane_time_clear
+   * - TT4
+     - medium
+     - ``o_trig`` is registered, so its value is fixed at the end of cycle 11. Busy low in cycle 11 and high in cycle 0 vetoed by the rule while the pulse was already out.
+     - Every issue check, the busy veto included, is made in cycle 11 of crossing *X* + TRIG_DELAY, and ``o_trig`` rises in cycle 0 of the next crossing.
+     - tt_busy_edges (busy edges in cycles 10, 11 and 0 around an issue, with TRIG_FORCE), tt_busy_force
+   * - TT5
+     - medium
+     - About 12,000 flops give 45,000 to 60,000 cells, not the 20,000 to 30,000 first estimated, so the block could not be laid out whole.
+     - The estimate is restated, make synth times six planes, and the README states how the block is laid out.
+     - make synth (run tt), the README
+   * - TT6
+     - low
+     - After a bunch-crossing reset the hold discarded the new crossings' words with the old ones, so crossings WINDOW to about TRIG_DELAY were decided on empty maps without being counted.
+     - Decisions restart with crossing TRIG_DELAY + WINDOW, whose words all act after the hold, and the datasheet states when the first trigger can come.
+     - tt_bc_reset (reset under traffic, no decision on discarded words), tt_plane_bc_reset
+   * - TV1
+     - high
+     - TRIG_DELAY lowered from 96 to 2: an open map of a crossing that is never decided stayed open until its BCID came round, and a header 110 crossings later closed it into the slot of a live crossing, whose decision then took the stale map.
+     - An open map or snapshot is also retired in cycle 0 of crossing *N* when its crossing is *N* - 97, older than any decision can read. The map unit asserts that every ring write lies in the live span.
+     - tt_delay_lower (open maps of skipped crossings closed 110 and 120 crossings later), tt_plane_retire
+   * - TV2
+     - medium
+     - A header exactly 2,048 crossings from the block's count was neither late nor out of span when both differences were read as signed numbers, so it opened a crossing that shares the slot of the current one.
+     - Both differences are taken modulo 4,096, and a header 17 to 2,048 crossings ahead is out of span.
+     - tt_plane_words, tt_errors (out-of-span headers)
