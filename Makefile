@@ -164,7 +164,7 @@ coverage: filelists
 MUTANTS ?=
 
 mutants: filelists
-	dv/mutants/run.sh -o $(BUILD_DIR)/mutants -j $(JOBS) $(MUTANTS)
+	dv/mutants/run.py -o $(BUILD_DIR)/mutants -j $(JOBS) $(MUTANTS)
 
 FORMAL_DIR  := $(BUILD_DIR)/formal
 FORMAL_JOBS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
