@@ -10,9 +10,7 @@ PNR_CORES      ?= 4
 ASAP7_LIB_DIR  := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 TOOLS_REQUIRED := $(SYNTH) $(SIM_RECORD) $(EQCHECK)
 
-# -----------------------------------------------------------------------------
 # Structural check and synthesis
-# -----------------------------------------------------------------------------
 # The macro models are read as trusted sources and kept as black boxes.
 # Synthesis takes the slow corner and RVT cells, with the macros last because
 # the first library sets the units. A build_enum of - leaves the top's
@@ -44,9 +42,7 @@ pnr_flow = $(MAKE) --no-print-directory -C $(4) -f $(FLOW_HOME)/Makefile \
 	SYNTH_NETLIST_FILES=$(abspath $(3)) WORK_HOME=$(abspath $(4)) \
 	OPENROAD_EXE=$(PNR_OPENROAD) NUM_CORES=$(PNR_CORES) > $(4)/flow.log 2>&1
 
-# -----------------------------------------------------------------------------
 # Regression
-# -----------------------------------------------------------------------------
 # SIMULATORS picks a subset, and the word record stands for the simulator of
 # record. TIMEOUT is in seconds per build or run. Coverage is counted in
 # Verilator only. $(call cover_tests,out_dir,options,only)
@@ -60,9 +56,7 @@ cover_tests = python3 tools/run_tests.py $(TEST_LIST) --out $(1) --jobs $(JOBS) 
 	--simulators verilator --verilator-options '$(2)' --coverage $(1)/data \
 	$(if $(TIMEOUT),--timeout $(TIMEOUT)) --results $(1)/results.tsv
 
-# -----------------------------------------------------------------------------
 # Equivalence
-# -----------------------------------------------------------------------------
 # Each spec is name:top:build_enum:file_list:netlist:stages. The reference is
 # written with the synthesis libraries, so the macros stay cells and are
 # compared at their pins. Under EQ_GOLDEN_X=free the netlist has to agree
@@ -113,9 +107,7 @@ equiv-synth-one:
 	@$(call pnr_synth,$(call eq_synth_field,$(EQ_SYNTH_ONE),2),$(call eq_synth_enum,$(EQ_SYNTH_ONE)),$(EQ_SYNTH_ONE_DIR)/sources.f,$(EQ_SYNTH_ONE_DIR)/synth) || \
 	  { tail -20 $(EQ_SYNTH_ONE_DIR)/synth/synth.log; exit 1; }
 
-# -----------------------------------------------------------------------------
 # Gate level
-# -----------------------------------------------------------------------------
 # Each block runs its own list and testbench files on the netlist of one synth
 # run, the large build for the EOC. The netlist is synthesized again only when
 # an input is newer, and a failed run leaves none behind. The testbench
