@@ -14,7 +14,6 @@ import sys
 import time
 from pathlib import Path
 
-X_FINDINGS = {"x", "undriven", "full_case", "parallel_case"}  # leave values of the RTL open
 REFUSED_FINDINGS = {"stop", "z", "latch", "async"}  # need settings that the job does not give
 SUPPLY_PORTS = {"VDD", "VSS", "VPWR", "VGND"}  # top ports that a layout may add
 
@@ -47,7 +46,6 @@ def write_reference(args, run, in_dir, log):
     kinds = {line.split()[0] for line in Path(in_dir, "findings.txt").read_text().splitlines() if line.strip()}
     if kinds & REFUSED_FINDINGS:
         raise RunError("reference findings not handled: " + ", ".join(sorted(kinds & REFUSED_FINDINGS)))
-    return sorted(kinds & X_FINDINGS)
 
 
 # The checker refuses top ports that the reference lacks, so supply ports that
@@ -127,13 +125,11 @@ def prove(args, spec):
                 raise RunError(f"{len(netlists)} netlists match {run['netlist']}")
             if run["stages"] and not os.path.isdir(run["stages"]):
                 raise RunError(f"no stages folder {run['stages']}")
-            x_findings = write_reference(args, run, in_dir, log)
-            supply = copy_netlist(netlists[0], os.path.join(in_dir, "net.v"), run["top"])
+            write_reference(args, run, in_dir, log)
+            copy_netlist(netlists[0], os.path.join(in_dir, "net.v"), run["top"])
             if run["stages"]:
                 shutil.copytree(run["stages"], os.path.join(in_dir, "stages"), symlinks=False)
             write_job(args, run, work_dir, "job", "in/net.v")
-            log.write(f"netlist {netlists[0]}\nsupply ports taken out {supply}\n"
-                      f"findings that leave values open {x_findings}\n")
             began = time.monotonic()
             result["exit"], result["detail"] = check(args, work_dir, "job", log)
             result["seconds"] = round(time.monotonic() - began)
@@ -152,14 +148,6 @@ def prove(args, spec):
             result["detail"] = str(error)
             log.write(f"error: {error}\n")
 
-        # A difference after an edit of the RTL most likely means a stale layout.
-        if result["result"] != "PASS" and run["stages"] and os.path.isdir(run["stages"]):
-            since = os.path.getmtime(run["stages"])
-            sources = (line.split("//")[0].split("#")[0].strip() for line in open(run["list"]))
-            newer = [os.path.basename(s) for s in sources if s and os.path.isfile(s) and os.path.getmtime(s) > since]
-            if newer:
-                result["detail"] += " (RTL edited after the synthesis: " + ", ".join(newer) + ")"
-                log.write(result["detail"] + "\n")
     return result
 
 
