@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, regression, structural check and synthesis
+# Makefile : checks, regression, synthesis and sign-off of every block
 # =============================================================================
 
 TOP          := dmp_eoc
@@ -48,19 +48,14 @@ EOC_SOURCES := $(filter-out $(foreach block,$(COMPANIONS),$(SOURCES_$(block))),$
 # list and block. A unit of the EOC without a build parameter runs as build
 # any. The companion blocks have no builds and run as their block, and
 # cf_layout adds the layout units of the cluster finder in syn/pnr.
-RUN_LIST_large     := $(RTL_LIST_large)
-RUN_LIST_small     := $(RTL_LIST_small)
 RUN_LIST_any       := $(RTL_LIST_large)
 RUN_LIST_cf_layout := syn/pnr/dmp_cf_table_walk.f
-RUN_BLOCK_large    := eoc
-RUN_BLOCK_small    := eoc
-RUN_BLOCK_any      := eoc
 RUN_BLOCK_cf_layout := cf
+$(foreach build,$(BUILDS) any,$(eval RUN_BLOCK_$(build) := eoc) $(eval RUN_LIST_$(build) ?= $(RTL_LIST_$(build))))
 $(foreach block,$(COMPANIONS),$(eval RUN_LIST_$(block) := $(LIST_$(block))) $(eval RUN_BLOCK_$(block) := $(block)))
 
-# SIGNOFF_BLOCKS picks the blocks of synth, pnr, equiv-synth and gatelevel,
-# for example SIGNOFF_BLOCKS=cf. The layout flow has a variable BLOCKS of its
-# own, which a command line passes on to it, so the name is not shortened.
+# SIGNOFF_BLOCKS picks the blocks of synth, pnr, equiv-synth and gatelevel.
+# The name is not shortened, because the layout flow has a BLOCKS of its own.
 SIGNOFF_BLOCKS ?= eoc cf mc tt
 
 table_field = $(word $(3),$(subst :, ,$(filter $(2):%,$(1))))
@@ -79,9 +74,8 @@ include tools/tools.mk
 # -----------------------------------------------------------------------------
 # Continuous integration
 # -----------------------------------------------------------------------------
-# The regression runs in the simulator of record, and the coverage run then
-# builds and runs the same tests in Verilator, so each test still runs in
-# both simulators.
+# The regression runs in the simulator of record, and the coverage run the
+# same tests in Verilator.
 ci:
 	$(MAKE) lint
 	$(MAKE) elab
