@@ -621,6 +621,7 @@ class dmp_tt_env;
              model.trig_counts[TC_VETOED], model.trig_counts[TC_SUPPRESSED], model.trig_counts[TC_RECORDS_LOST]);
     $display("env: forced records without a decision %0d, highest FIFO level read %0d, busy cycles %0d",
              model.forced_undecided, level_highest, busy.busy_cycles);
+    $display("env: decisions of crossings inside a hold after TRIG_DELAY was raised %0d", model.decisions_in_hold);
     $display("env: errors: outputs %0d, FIFO_LEVEL %0d, other %0d, APB %0d, model %0d", output_errors,
              level_errors, errors - output_errors, apb.errors, model.errors);
     cover_report();

@@ -138,6 +138,8 @@ class dmp_tt_model;
   longint             xing_count;
   longint             decide_from;
   longint             hold_until_count;
+  int                 hold_trig_delay;
+  longint             decisions_in_hold;
   bit                 hold;
   longint             total_xings;
 
@@ -377,6 +379,7 @@ class dmp_tt_model;
     // words acting now pass the first checks and are then discarded
     for (int p = 0; p < planes; p++) plane_cycle(p, 1'b1);
     hold_until_count = h - 1;
+    hold_trig_delay  = cfg.trig_delay;
     decide_from      = 2 * cfg.trig_delay + cfg.window;
 
     // the bundle of the new crossing 0, without a decision
@@ -403,10 +406,15 @@ class dmp_tt_model;
       decision.xing        = tt_bcid(bcid - bundle.trig_delay);
       decision.window      = bundle.window;
       decision.trig_delay  = bundle.trig_delay;
-      // no decision on a crossing whose words the hold discarded
-      if (hold_until_count >= 0 && xing_count - bundle.trig_delay <= hold_until_count)
-        fail($sformatf("decision of crossing %0d, inside the hold of %0d crossings", decision.xing,
-                       hold_until_count + 1));
+      // No decision on a crossing whose words the hold discarded, unless
+      // TRIG_DELAY was raised after the reset: R is fixed at the reset, so a
+      // higher TRIG_DELAY then reaches back into the hold.
+      if (hold_until_count >= 0 && xing_count - bundle.trig_delay <= hold_until_count) begin
+        if (bundle.trig_delay <= hold_trig_delay)
+          fail($sformatf("decision of crossing %0d, inside the hold of %0d crossings", decision.xing,
+                         hold_until_count + 1));
+        else decisions_in_hold++;
+      end
       decide();
       if (keep_decisions) decisions.push_back(decision);
     end
