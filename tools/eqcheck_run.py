@@ -23,17 +23,14 @@ SUPPLY_PORTS = {"VDD", "VSS", "VPWR", "VGND"}  # top ports that a layout may add
 DRIVER = re.compile(r"\b(BUF|INV)x\w+?(_ASAP7_75t_[RLS])(\s+\S+\s*\(\s*\.A\([^)]*\),\s*\.Y\(\s*(\w+))")
 COMPLEMENT = {"BUF": "INVx2", "INV": "BUFx2"}
 
-
 class RunError(Exception):
     pass
-
 
 def logged_run(command, log, **options):
     log.write("$ " + " ".join(command) + "\n")
     log.flush()
     return subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
                           env=dict(os.environ, TMPDIR="/tmp"), **options).returncode
-
 
 def write_reference(args, run, in_dir, log):
     command = [args.gatesyn, "ref", "--top", run["top"]] + [word for lib in args.lib for word in ("--lib", lib)]
@@ -46,7 +43,6 @@ def write_reference(args, run, in_dir, log):
     kinds = {line.split()[0] for line in Path(in_dir, "findings.txt").read_text().splitlines() if line.strip()}
     if kinds & REFUSED_FINDINGS:
         raise RunError("reference findings not handled: " + ", ".join(sorted(kinds & REFUSED_FINDINGS)))
-
 
 # The checker refuses top ports that the reference lacks, so supply ports that
 # the layout adds are taken out of a copy, and one still connected stops the
@@ -68,7 +64,6 @@ def copy_netlist(source, target, top):
     Path(target).write_text(text)
     return supply
 
-
 def plant_fault(source, target):
     text = Path(source).read_text()
     outputs = set(re.findall(r"^\s*output\s+(?:\[[^]]*\]\s*)?(\w+)\s*;", text, re.M))
@@ -79,7 +74,6 @@ def plant_fault(source, target):
                                        if m.group(4) in outputs else m.group(0), text))
     return f"{planted} output drivers complemented"
 
-
 def write_job(args, run, work_dir, name, netlist):
     quoted = lambda items: "[" + ", ".join(f"'{item}'" for item in items) + "]"
     lines = ["input_paths:", "  - ['in/ref.v', 'in/ref.v.boxes']", f"  - ['{netlist}', 'in/ref.v.boxes']",
@@ -88,7 +82,6 @@ def write_job(args, run, work_dir, name, netlist):
              "coarse_cells: true", "clock: " + quoted([args.clock]), f"report_json: '{name}.json'",
              f"log_file: '{name}.log'", f"budget_wall_s: {args.budget}", f"threads: {args.threads}"]
     Path(work_dir, name + ".yaml").write_text("\n".join(lines + ["hints: ['in/stages']"] * bool(run["stages"])) + "\n")
-
 
 def check(args, work_dir, name, log):
     try:
@@ -103,7 +96,6 @@ def check(args, work_dir, name, log):
     if report.get("exit_code") != status:
         return status, f"report exit {report.get('exit_code')} differs from {status}"
     return status, f"{report.get('verdict')}: {report.get('why') or report.get('claim') or ''}".strip()
-
 
 def prove(args, spec):
     fields = spec.split(":")
@@ -150,7 +142,6 @@ def prove(args, spec):
 
     return result
 
-
 def main():
     parser = argparse.ArgumentParser(description="Prove netlists equal to their RTL.")
     parser.add_argument("--out", required=True)
@@ -181,7 +172,6 @@ def main():
     if args.summary:
         Path(args.summary).write_text("\n".join(lines + [f"{row['run']}: {row['detail']}" for row in results]) + "\n")
     return 0 if passed == len(results) else 1
-
 
 if __name__ == "__main__":
     sys.exit(main())

@@ -49,7 +49,6 @@ GL_LINES = {name: re.compile(pattern, re.MULTILINE) for name, pattern in {
 GL_CONTROL = re.compile(r"^gl: (o_\w+) unknown after reset (\d+), unknown in reset \d+, wrong reset value (\d+)",
                         re.MULTILINE)
 
-
 @dataclasses.dataclass(eq=False)
 class Test:
     name: str
@@ -76,7 +75,6 @@ class Test:
     def key(self):
         return f"{self.top}_{self.build}_" + re.sub(r"[^A-Za-z0-9]+", "_", self.files).strip("_")
 
-
 def read_list(path):
     tests = []
     for number, line in enumerate(open(path, encoding="utf-8"), 1):
@@ -95,7 +93,6 @@ def read_list(path):
             sys.exit(f"{path}:{number}: {problem}")
         tests.append(Test(*words[:4], words[4:], "xfail" in markers, "record" in markers))
     return tests or sys.exit(f"{path}: no tests")
-
 
 # -----------------------------------------------------------------------------
 # Processes
@@ -119,7 +116,6 @@ def run(command, log_path, timeout):
             log.write(f"cannot start: {error}\n")
             return -1
 
-
 def judge(status, text, timeout, error_line):
     """Reason and cause of a failed run, or None for a pass."""
     if status is None:
@@ -132,7 +128,6 @@ def judge(status, text, timeout, error_line):
     if status != 0:
         return f"exit status {status}", "nopass"
     return None if PASS_LINE.search(text) else ("no TEST PASSED line", "nopass")
-
 
 class Builds:
     """Compiles each Verilator model once, on first use."""
@@ -158,7 +153,6 @@ class Builds:
             self.done[test.key][0].set()
         self.done[test.key][0].wait()
         return folder, self.done[test.key][1]
-
 
 # -----------------------------------------------------------------------------
 # Gate level
@@ -207,7 +201,6 @@ def gl_judge(test, text, notes):
                    or name not in unchecked and summary[name][1] != "0" for name in controls if name in summary})
     return [problem for problem, failed in checks.items() if failed]
 
-
 # -----------------------------------------------------------------------------
 # One run
 # -----------------------------------------------------------------------------
@@ -250,7 +243,6 @@ def run_one(test, simulator, args, builds):
     verdict = ("XPASS" if not failure else "XFAIL") if test.xfail else ("PASS" if not failure else "FAIL")
     reason, cause = failure or ("", "pass")
     return test, simulator, verdict, time.monotonic() - start, reason, log_path, cause, "; ".join(notes)
-
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
@@ -314,7 +306,6 @@ def main():
             for test, simulator, verdict, seconds, _, log_path, cause, notes in results:
                 handle.write(f"{test.name}\t{simulator}\t{verdict}\t{cause}\t{seconds:.0f}\t{log_path}\t{notes}\n")
     return 1 if counts["FAIL"] else 0
-
 
 if __name__ == "__main__":
     sys.exit(main())

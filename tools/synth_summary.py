@@ -10,12 +10,10 @@ import sys
 FIGURE = re.compile(r"(cells|registers|area|worst slack|total negative slack) (\S+)")
 ENDPOINT = re.compile(r"Endpoint (\S+), slack (\S+), from (\S+)")
 
-
 def unit_of(pin):
     parts = pin.split(".")
     depth = next((depth for depth, part in enumerate(parts) if part.startswith("u_")), None)
     return "(top)" if depth is None else ".".join(parts[:depth + 1])
-
 
 def main():
     if len(sys.argv) != 2:
@@ -44,7 +42,6 @@ def main():
     print(f"{'unit':<28}{'slack (ps)':>12}{'failing':>9}  endpoint / startpoint")
     for unit, (slack, end, start) in sorted(units.items(), key=lambda item: item[1][0]):
         print(f"{unit:<28}{slack:>12.1f}{failing[unit]:>9}  {end}\n{'':<51}{start}")
-
 
 if __name__ == "__main__":
     main()
