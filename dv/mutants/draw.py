@@ -60,14 +60,12 @@ CATCHING = [("tt_rx:*|tt_map:*", "test:tt_plane_random_s1"), ("tt_coinc:*", "tes
             ("*offset*|*skew*|deskew:*", "top:large:straddle"), ("edge_extractor:*", "top:large:fine_time"),
             ("*", "top:large:random")]
 
-
 # -----------------------------------------------------------------------------
 # Operators
 # -----------------------------------------------------------------------------
 def split(line):
     at = line.find("//")
     return (line, "") if at < 0 else (line[:at], line[at:])
-
 
 def scan(code):
     """(position, paren depth) of every character outside brackets"""
@@ -78,7 +76,6 @@ def scan(code):
         if bracket <= 0 and c not in "[]":
             yield i, paren
 
-
 def assignment_at(code):
     for i, depth in scan(code):
         prev, nxt = code[i - 1] if i else " ", code[i + 1] if i + 1 < len(code) else " "
@@ -87,7 +84,6 @@ def assignment_at(code):
         if depth == 0 and code[i] == "<" and nxt == "=" and prev != "<":
             return i
     return -1
-
 
 def find(code, op):
     """start and end of the first match of an operator, or None"""
@@ -125,7 +121,6 @@ def find(code, op):
             return None
     return None
 
-
 def apply(line, op):
     code, comment = split(line)
     start, end = find(code, op)
@@ -135,7 +130,6 @@ def apply(line, op):
     else:
         new = str(int(old) + 1) if op == "const" else NEW[op]
     return code[:start] + new + code[end:] + comment
-
 
 # -----------------------------------------------------------------------------
 # Candidate lines and shares
@@ -174,14 +168,12 @@ def candidates(unit):
                        or assign >= 0 and CONTROL_NAMES.search(code[:assign]))
             yield [unit, path, str(number), "control" if control else "datapath", ",".join(ops), text]
 
-
 def balance(count, total, ideal, low, high):
     """steps the counts furthest from their ideal, within low and high, to the total"""
     while sum(count.values()) < total:
         count[max((u for u in count if count[u] < high[u]), key=lambda u: ideal[u] - count[u])] += 1
     while sum(count.values()) > total:
         count[min((u for u in count if count[u] > low[u]), key=lambda u: ideal[u] - count[u])] -= 1
-
 
 def quota(units, free, total, per_class):
     size = {u: free[(u, "control")] + free[(u, "datapath")] for u in units}
@@ -195,7 +187,6 @@ def quota(units, free, total, per_class):
     part = {u: min(high[u], max(low[u], int(ideal_control[u]))) for u in units}
     balance(part, per_class, ideal_control, low, high)
     return [(u, cls, n) for u in units for cls, n in (("control", part[u]), ("datapath", share[u] - part[u]))]
-
 
 def refill(units, free, count, live, target):
     """new rows per unit and class after the live rows"""
@@ -212,7 +203,6 @@ def refill(units, free, count, live, target):
             new[(pick, cls)] = new.get((pick, cls), 0) + 1
     return [(u, cls, new[(u, cls)]) for u in units for cls in ("control", "datapath") if new.get((u, cls))]
 
-
 def shuffle(seed, key, lines, count=None):
     """shuf with a key stream of its own for each purpose, so that each draw stands on its own"""
     source = subprocess.Popen(["openssl", "enc", "-aes-256-ctr", "-md", "sha256", "-nosalt", "-pass",
@@ -225,7 +215,6 @@ def shuffle(seed, key, lines, count=None):
     source.kill()
     source.wait()
     return out.splitlines()
-
 
 # -----------------------------------------------------------------------------
 # Draw
@@ -311,7 +300,6 @@ def main():
                 "id\tfile\tline\tunit\tclass\toperator\told\tnew\ttest"] + drawn
     open(table, "w", encoding="utf-8").write("\n".join(rows) + "\n")
     print(f"drew M{first:02d} to M{last - 1:02d} with seed {seed}, {redraws} lines redrawn, into {table}")
-
 
 if __name__ == "__main__":
     main()

@@ -19,7 +19,6 @@ import sys
 DIR = "dv/mutants"
 PROOF_TIMEOUT = 900  # the cluster finder's table proof runs for about three minutes alone
 
-
 def read(name, columns=2):
     """rows of a tab-separated list without comments, by their first column"""
     rows = {}
@@ -29,7 +28,6 @@ def read(name, columns=2):
             rows.setdefault(fields[0], []).append((fields + [""])[1] if columns == 2 else fields)
     return rows
 
-
 def row_tests(row, added):
     """catching test of a row as its test-list name, and the tests added for it"""
     kind, _, rest = row[8].partition(":")
@@ -38,7 +36,6 @@ def row_tests(row, added):
             "top": f"top_random_{build}_s1" if name == "random" else f"top_{name}_{build}",
             "test": rest}.get(kind)
     return ([test] if test else []) + added.get(row[0], [])
-
 
 def cause(folder, test, timeout):
     """runs a test in folder/src and tells how it ended"""
@@ -52,7 +49,6 @@ def cause(folder, test, timeout):
         return open(f"{folder}/{test}/test/results.tsv").read().splitlines()[1].split("\t")[3]
     except (OSError, IndexError):
         return "error"
-
 
 def mutant(row, tests, args, proofs):
     """result and note of one row"""
@@ -94,7 +90,6 @@ def mutant(row, tests, args, proofs):
     if other:
         return ("TIMEOUT" if any(":timeout" in entry for entry in other) else "ERROR"), " ".join(other)
     return "SURVIVED", " ".join(tests)
-
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
@@ -177,7 +172,6 @@ def main():
             print(f"{id} leaves the table: its mutant does not build or its line is gone")
     if failures:
         sys.exit(f"{failures} counted rows survived or could not be judged")
-
 
 if __name__ == "__main__":
     main()
