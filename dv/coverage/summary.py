@@ -25,7 +25,6 @@ KINDS = ("line", "branch")
 BLOCKS = (("cluster finder", r"^dmp_(cf_|cluster_finder)"), ("concentrator", r"^dmp_(mc_|concentrator)"),
           ("track trigger", r"^dmp_(tt_|track_trigger)"), ("EOC", r""))
 
-
 def read_points(data_dir, out):
     """Points of the same source place in several instances or builds count once."""
     inputs = sorted(glob.glob(os.path.join(data_dir, "*.dat")))
@@ -43,7 +42,6 @@ def read_points(data_dir, out):
                     fields.get("o", ""))] += int(match.group(2))
     return points, len(inputs)
 
-
 def read_exclusions(path):
     rules = []
     for number, text in enumerate(open(path, encoding="utf-8"), 1):
@@ -57,7 +55,6 @@ def read_exclusions(path):
                           end=end and re.compile(end), used=0, lines={}))
     return rules
 
-
 def excluded(rule, path, lines):
     """Numbers of the source lines of a file that a rule covers: a line, or a
     region from a start line to an end line."""
@@ -69,7 +66,6 @@ def excluded(rule, path, lines):
                 inside = bool(rule["end"]) and not (inside and rule["end"].search(text))
         rule["lines"][path] = numbers
     return rule["lines"][path]
-
 
 def plan_cover_points(plan):
     """First column of every cover point table of the test plan. A row whose
@@ -83,7 +79,6 @@ def plan_cover_points(plan):
             sys.exit(f"{plan}: a cover point table is empty")
         names += rows
     return names or sys.exit(f"{plan}: no cover point table")
-
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
@@ -150,7 +145,6 @@ def main():
 
     print("\n" + "\n".join(f"COVERAGE FAILED: {failure}" for failure in failures) if failures else "\nCOVERAGE PASSED")
     return 1 if failures else 0
-
 
 if __name__ == "__main__":
     sys.exit(main())
