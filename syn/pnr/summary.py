@@ -20,13 +20,11 @@ COLUMNS = dict(synth="synth", cells="cells", macros="macros", area_um2="area", s
                reset_setup_slack_WC="RST_S_WC", reset_hold_slack_BC="RST_H_BC", drc="drc",
                unrouted_nets="unrouted", minutes="minutes")
 
-
 def number(text):
     try:
         return float(text)
     except (TypeError, ValueError):
         return None
-
 
 def summarize(run_dir, run):
     row, problems = {}, []
@@ -82,7 +80,6 @@ def summarize(run_dir, run):
         pass
     return row, problems
 
-
 def main():
     if len(sys.argv) < 3:
         sys.exit(__doc__)
@@ -96,7 +93,6 @@ def main():
     for note in notes:
         print(note)
     return 1 if notes else 0
-
 
 if __name__ == "__main__":
     sys.exit(main())
