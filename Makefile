@@ -25,7 +25,7 @@ BUILD_BITS_small := 1'b1
 # Each has a top, a file list that must name every source of its prefix, a
 # name for messages and logs, and the macro models where it holds macros.
 COMPANIONS  := cf mc tt
-LINT_BLOCKS := cf mc
+LINT_BLOCKS := cf mc tt
 CF_TOP      := dmp_cluster_finder
 CF_LIST     := rtl/dmp_cluster_finder.f
 MC_TOP      := dmp_concentrator
@@ -160,16 +160,20 @@ MUTANTS ?=
 mutants: filelists
 	dv/mutants/run.py -o $(BUILD_DIR)/mutants -j $(JOBS) $(MUTANTS)
 
-FORMAL_DIR  := $(BUILD_DIR)/formal
-FORMAL_JOBS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+# Proof jobs run side by side, two solver threads each, one pair of cores a job.
+FORMAL_DIR      := $(BUILD_DIR)/formal
+FORMAL_JOBS     := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+FORMAL_PARALLEL ?= $(or $(filter-out 0,$(shell expr $(JOBS) / 2)),1)
 
 formal:
 	@test -n "$(FORMAL_JOBS)" || { echo "no proof job files in dv/formal"; exit 1; }
 	@mkdir -p $(FORMAL_DIR)
+	@rm -f $(FORMAL_DIR)/*.failed
+	@printf '%s\n' $(FORMAL_JOBS) | xargs -P $(FORMAL_PARALLEL) -I JOB sh -c 'TMPDIR=/tmp sby -f -j 2 \
+	  --prefix $(FORMAL_DIR)/JOB dv/formal/JOB.sby > $(FORMAL_DIR)/JOB.log 2>&1 || touch $(FORMAL_DIR)/JOB.failed'
 	@status=0; for job in $(FORMAL_JOBS); do \
 	  echo "formal $$job"; \
-	  TMPDIR=/tmp sby -f -j 2 --prefix $(FORMAL_DIR)/$$job dv/formal/$$job.sby \
-	    > $(FORMAL_DIR)/$$job.log 2>&1 || status=1; \
+	  test ! -f $(FORMAL_DIR)/$$job.failed || status=1; \
 	  grep "DONE" $(FORMAL_DIR)/$$job.log || { tail -20 $(FORMAL_DIR)/$$job.log; status=1; }; \
 	done; exit $$status
 
