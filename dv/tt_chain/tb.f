@@ -13,4 +13,5 @@ dv/tb/dmp_env_pkg.sv
 dv/tt/dmp_tt_env_pkg.sv
 dv/tt_chain/dmp_tt_chain_pkg.sv
 dv/mc_chain/dmp_mc_chain_link.sv
+dv/tt_chain/dmp_tt_chain.sv
 dv/tt_chain/tb_tt_chain.sv

@@ -6,7 +6,6 @@ module tb_tt_chain;
   import dmp_tt_env_pkg::*;
   import dmp_tt_chain_pkg::dmp_tt_chain_env;
 
-  localparam int     EOCS       = 2;
   localparam longint MAX_CYCLES = 4_000_000;
 
   // ---------------------------------------------------------------------------
@@ -22,154 +21,95 @@ module tb_tt_chain;
   dmp_tt_chain_if link (.clk(clk));
 
   // ---------------------------------------------------------------------------
-  // EOC planes 0 and 1 in stream mode, each on a link to the track trigger
+  // Design
   // ---------------------------------------------------------------------------
-  dmp_eoc #(
-    .BUILD(dmp_pkg::BUILD_LARGE)
-  ) u_plane0 (
-    .i_clk    (clk),
-    .i_rst_n  (plane0.rst_n),
-    .i_samp_p (plane0.samp_p),
-    .i_samp_n (plane0.samp_n),
-    .i_bc_rst (plane0.bc_rst),
-    .i_trig   (plane0.trig),
-    .i_trig_id(plane0.trig_id),
-    .o_data   (plane0.data),
-    .o_ctrl   (plane0.ctrl),
-    .o_first  (plane0.first),
-    .o_valid  (plane0.valid),
-    .i_ready  (link.eoc_ready[0]),
-    .o_inj    (plane0.inj),
-    .i_psel   (plane0.psel),
-    .i_penable(plane0.penable),
-    .i_pwrite (plane0.pwrite),
-    .i_paddr  (plane0.paddr),
-    .i_pwdata (plane0.pwdata),
-    .o_prdata (plane0.prdata),
-    .o_pready (plane0.pready),
-    .o_pslverr(plane0.pslverr)
-  );
-
-  dmp_eoc #(
-    .BUILD(dmp_pkg::BUILD_LARGE)
-  ) u_plane1 (
-    .i_clk    (clk),
-    .i_rst_n  (plane1.rst_n),
-    .i_samp_p (plane1.samp_p),
-    .i_samp_n (plane1.samp_n),
-    .i_bc_rst (plane1.bc_rst),
-    .i_trig   (plane1.trig),
-    .i_trig_id(plane1.trig_id),
-    .o_data   (plane1.data),
-    .o_ctrl   (plane1.ctrl),
-    .o_first  (plane1.first),
-    .o_valid  (plane1.valid),
-    .i_ready  (link.eoc_ready[1]),
-    .o_inj    (plane1.inj),
-    .i_psel   (plane1.psel),
-    .i_penable(plane1.penable),
-    .i_pwrite (plane1.pwrite),
-    .i_paddr  (plane1.paddr),
-    .i_pwdata (plane1.pwdata),
-    .o_prdata (plane1.prdata),
-    .o_pready (plane1.pready),
-    .o_pslverr(plane1.pslverr)
-  );
-
-  // one word in four cycles, 16 cycles of line and deserializer
-  dmp_mc_chain_link #(
-    .SPACING(4),
-    .DELAY  (16),
-    .PHASE  (0)
-  ) u_link0 (
-    .i_clk   (clk),
-    .i_rst_n (plane0.rst_n),
-    .i_valid (plane0.valid),
-    .i_data  (plane0.data),
-    .i_ctrl  (plane0.ctrl),
-    .o_ready (link.eoc_ready[0]),
-    .o_valid (link.link_valid[0]),
-    .o_data  (link.link_data[0]),
-    .o_ctrl  (link.link_ctrl[0]),
-    .o_error (link.link_error[0]),
-    .o_locked(link.link_locked[0])
-  );
-
-  dmp_mc_chain_link #(
-    .SPACING(4),
-    .DELAY  (16),
-    .PHASE  (2)
-  ) u_link1 (
-    .i_clk   (clk),
-    .i_rst_n (plane1.rst_n),
-    .i_valid (plane1.valid),
-    .i_data  (plane1.data),
-    .i_ctrl  (plane1.ctrl),
-    .o_ready (link.eoc_ready[1]),
-    .o_valid (link.link_valid[1]),
-    .o_data  (link.link_data[1]),
-    .o_ctrl  (link.link_ctrl[1]),
-    .o_error (link.link_error[1]),
-    .o_locked(link.link_locked[1])
-  );
-
-  // ---------------------------------------------------------------------------
-  // Track trigger, planes 0 and 1 from the links
-  // ---------------------------------------------------------------------------
-  dmp_track_trigger #(
-    .NUM_PLANES(TT_PLANES)
-  ) u_track_trigger (
+  dmp_tt_chain u_chain (
     .i_clk         (clk),
-    .i_rst_n       (bus.rst_n),
-    .i_plane_valid (bus.plane_valid),
-    .i_plane_data  (bus.plane_data),
-    .i_plane_ctrl  (bus.plane_ctrl),
-    .i_plane_error (bus.plane_error),
-    .i_plane_locked(bus.plane_locked),
-    .i_bc_rst      (bus.bc_rst),
-    .i_busy        (bus.busy),
-    .o_trig        (bus.trig),
-    .o_trig_id     (bus.trig_id),
-    .o_valid       (bus.rec_valid),
-    .i_ready       (bus.rec_ready),
-    .o_data        (bus.rec_data),
-    .i_psel        (bus.psel),
-    .i_penable     (bus.penable),
-    .i_pwrite      (bus.pwrite),
-    .i_paddr       (bus.paddr),
-    .i_pwdata      (bus.pwdata),
-    .o_prdata      (bus.prdata),
-    .o_pready      (bus.pready),
-    .o_pslverr     (bus.pslverr)
-  );
-
-  // ---------------------------------------------------------------------------
-  // EOC small build under test, in triggered mode
-  // ---------------------------------------------------------------------------
-  dmp_eoc #(
-    .BUILD(dmp_pkg::BUILD_SMALL)
-  ) u_dut (
-    .i_clk    (clk),
-    .i_rst_n  (dut.rst_n),
-    .i_samp_p (dut.samp_p[0:0]),
-    .i_samp_n (dut.samp_n[0:0]),
-    .i_bc_rst (dut.bc_rst),
-    .i_trig   (dut.trig),
-    .i_trig_id(dut.trig_id),
-    .o_data   (dut.data[15:0]),
-    .o_ctrl   (dut.ctrl),
-    .o_first  (dut.first),
-    .o_valid  (dut.valid),
-    .i_ready  (dut.ready),
-    .o_inj    (dut.inj),
-    .i_psel   (dut.psel),
-    .i_penable(dut.penable),
-    .i_pwrite (dut.pwrite),
-    .i_paddr  (dut.paddr),
-    .i_pwdata (dut.pwdata),
-    .o_prdata (dut.prdata),
-    .o_pready (dut.pready),
-    .o_pslverr(dut.pslverr)
+    .p0_rst_n      (plane0.rst_n),
+    .p0_samp_p     (plane0.samp_p),
+    .p0_samp_n     (plane0.samp_n),
+    .p0_bc_rst     (plane0.bc_rst),
+    .p0_trig       (plane0.trig),
+    .p0_trig_id    (plane0.trig_id),
+    .p0_data       (plane0.data),
+    .p0_ctrl       (plane0.ctrl),
+    .p0_first      (plane0.first),
+    .p0_valid      (plane0.valid),
+    .p0_inj        (plane0.inj),
+    .p0_psel       (plane0.psel),
+    .p0_penable    (plane0.penable),
+    .p0_pwrite     (plane0.pwrite),
+    .p0_paddr      (plane0.paddr),
+    .p0_pwdata     (plane0.pwdata),
+    .p0_prdata     (plane0.prdata),
+    .p0_pready     (plane0.pready),
+    .p0_pslverr    (plane0.pslverr),
+    .p1_rst_n      (plane1.rst_n),
+    .p1_samp_p     (plane1.samp_p),
+    .p1_samp_n     (plane1.samp_n),
+    .p1_bc_rst     (plane1.bc_rst),
+    .p1_trig       (plane1.trig),
+    .p1_trig_id    (plane1.trig_id),
+    .p1_data       (plane1.data),
+    .p1_ctrl       (plane1.ctrl),
+    .p1_first      (plane1.first),
+    .p1_valid      (plane1.valid),
+    .p1_inj        (plane1.inj),
+    .p1_psel       (plane1.psel),
+    .p1_penable    (plane1.penable),
+    .p1_pwrite     (plane1.pwrite),
+    .p1_paddr      (plane1.paddr),
+    .p1_pwdata     (plane1.pwdata),
+    .p1_prdata     (plane1.prdata),
+    .p1_pready     (plane1.pready),
+    .p1_pslverr    (plane1.pslverr),
+    .l_eoc_ready   (link.eoc_ready),
+    .l_link_valid  (link.link_valid),
+    .l_link_data   (link.link_data),
+    .l_link_ctrl   (link.link_ctrl),
+    .l_link_error  (link.link_error),
+    .l_link_locked (link.link_locked),
+    .t_rst_n       (bus.rst_n),
+    .t_plane_valid (bus.plane_valid),
+    .t_plane_data  (bus.plane_data),
+    .t_plane_ctrl  (bus.plane_ctrl),
+    .t_plane_error (bus.plane_error),
+    .t_plane_locked(bus.plane_locked),
+    .t_bc_rst      (bus.bc_rst),
+    .t_busy        (bus.busy),
+    .t_trig        (bus.trig),
+    .t_trig_id     (bus.trig_id),
+    .t_rec_valid   (bus.rec_valid),
+    .t_rec_ready   (bus.rec_ready),
+    .t_rec_data    (bus.rec_data),
+    .t_psel        (bus.psel),
+    .t_penable     (bus.penable),
+    .t_pwrite      (bus.pwrite),
+    .t_paddr       (bus.paddr),
+    .t_pwdata      (bus.pwdata),
+    .t_prdata      (bus.prdata),
+    .t_pready      (bus.pready),
+    .t_pslverr     (bus.pslverr),
+    .d_rst_n       (dut.rst_n),
+    .d_samp_p      (dut.samp_p[0:0]),
+    .d_samp_n      (dut.samp_n[0:0]),
+    .d_bc_rst      (dut.bc_rst),
+    .d_trig        (dut.trig),
+    .d_trig_id     (dut.trig_id),
+    .d_data        (dut.data[15:0]),
+    .d_ctrl        (dut.ctrl),
+    .d_first       (dut.first),
+    .d_valid       (dut.valid),
+    .d_ready       (dut.ready),
+    .d_inj         (dut.inj),
+    .d_psel        (dut.psel),
+    .d_penable     (dut.penable),
+    .d_pwrite      (dut.pwrite),
+    .d_paddr       (dut.paddr),
+    .d_pwdata      (dut.pwdata),
+    .d_prdata      (dut.prdata),
+    .d_pready      (dut.pready),
+    .d_pslverr     (dut.pslverr)
   );
   assign dut.data[31:16] = '0;
 
