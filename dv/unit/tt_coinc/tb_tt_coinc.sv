@@ -859,6 +859,10 @@ module tb_tt_coinc;
 
     $display("%0d crossings, results per unit %0d/%0d/%0d", crossings, results[0], results[1],
              results[2]);
+    if (test_name == "sweep") begin
+      $display("whole sweeps per unit %0d/%0d/%0d", sweep_passes[0], sweep_passes[1],
+               sweep_passes[2]);
+    end
     begin
       string line;
       line = "";
