@@ -34,8 +34,8 @@ module dmp_fv_mc_merge
   localparam int DECIDE_WAIT = 2;
   localparam int DISCARD_WAIT = 2;
 
-  // Trigger IDs are drawn from the first ID_SPAN values, as in the trigger
-  // queue proof, so the map is 8 bits wide here.
+  // Trigger IDs are drawn from the first ID_SPAN values, twice the
+  // descriptors that the queues hold, so the map is 8 bits wide here.
   localparam int ID_SPAN = 8;
 
   localparam int TAG_W = 3;

@@ -19,9 +19,10 @@ module dmp_fv_mc_trigger
   localparam int PTR_W = $clog2(QUEUE_DEPTH);
 
   // Trigger IDs are drawn from the first ID_SPAN values. The map is a bit
-  // per ID with the same logic for each, and two IDs per entry of the queue
-  // reach every case of a queued, leaving or new ID.
-  localparam int ID_SPAN = 8;
+  // per ID with the same logic for each, and eight IDs per entry of the
+  // queue reach every case of a queued, leaving or new ID. A proof over all
+  // 256 IDs did not end within the time limit.
+  localparam int ID_SPAN = 32;
 
   typedef logic [PTR_W-1:0] ptr_t;
 
