@@ -202,8 +202,9 @@ model:
 	done; exit $$status
 
 # -----------------------------------------------------------------------------
-# Layout
+# Synthesis and sign-off
 # -----------------------------------------------------------------------------
+# Layout
 # Each run lays out one unit of one build from the same config and SDC, as
 # name:top:build. The blocks synthesize past the cell limit of one run, so
 # they are laid out unit by unit, the cluster finder with its table and walk
@@ -254,9 +255,7 @@ $(addprefix pnr-,$(PNR_RUNS)): pnr-%:
 	@date +%s > $(PNR_DIR)/$*/end
 	@python3 syn/pnr/summary.py $(PNR_DIR) $*
 
-# -----------------------------------------------------------------------------
 # Equivalence
-# -----------------------------------------------------------------------------
 # Each routed netlist in the layout folder, of the blocks in SIGNOFF_BLOCKS or
 # of PNR_RUNS, is proved equal to the RTL of its unit.
 EQ_DIR      := $(BUILD_DIR)/equiv
@@ -267,17 +266,13 @@ equiv: filelists
 	@test -n "$(EQ_RUNS)" || { echo "equiv: no layout runs in $(PNR_DIR)"; exit 1; }
 	@$(call equiv_run,$(EQ_DIR),$(foreach run,$(EQ_RUNS),$(call eq_spec,$(run))))
 
-# -----------------------------------------------------------------------------
 # Gate level
-# -----------------------------------------------------------------------------
 # The synthesized blocks, the EOC at its large build, run top-level tests in
 # the simulator of record from unknown register values. ONLY picks tests.
 gatelevel: filelists $(GL_NETLISTS)
 	$(gatelevel_run)
 
-# -----------------------------------------------------------------------------
 # Synthesis
-# -----------------------------------------------------------------------------
 # Each run synthesizes one block at one build, as name:top:build in the
 # builds of the layout table. SYNTH_RUNS picks runs by name.
 SYNTH_TABLE := large:$(TOP):large small:$(TOP):small cf:$(CF_TOP):cf mc:$(MC_TOP):mc \
