@@ -718,3 +718,8 @@ The stated behaviour holds under the conditions below.
   ring's 128 slots.
 * Plane words are at most one in four cycles. Faster words are dropped and
   counted.
+* TRIG_DELAY is not raised during the hold after a bunch-crossing reset. The
+  restart crossing *R* is fixed in the reset cycle, so a higher TRIG_DELAY
+  makes the first decisions read crossings before *H*, whose words the hold
+  discarded. Such decisions are made by the stated rules, but they see only
+  the maps that arrived after the hold.
