@@ -294,9 +294,9 @@ module dmp_tt_rx
   assign behind        = i_time.bcid - act_xing_r;
   assign late_limit    = i_dec.trig_delay - TRIG_DELAY_W'(i_dec.window_two);
 
-  // Both differences are read as signed BCID differences.
-  assign out_of_span   = !ahead[BCID_W-1] && (ahead[BCID_W-2:0] > (BCID_W - 1)'(SPAN_AHEAD));
-  assign late          = !behind[BCID_W-1] && (behind[BCID_W-2:0] >= (BCID_W - 1)'(late_limit));
+  // Both differences run from 0 to 4,095, and b - N of 2,048 is out of span.
+  assign out_of_span   = (ahead > bcid_t'(SPAN_AHEAD)) && (ahead <= bcid_t'(NUM_BCIDS / 2));
+  assign late          = !behind[BCID_W-1] && (behind >= bcid_t'(late_limit));
   assign accepted      = is_crossing && !out_of_span && !late;
   assign close_to_snap = is_crossing && open_kept && open_any_r;
 

@@ -49,11 +49,6 @@ module tb_tt_plane;
     return ((value % NUM_BCIDS) + NUM_BCIDS) % NUM_BCIDS;
   endfunction
 
-  function automatic int signed_bcid(int value);
-    int wrapped = wrap_bcid(value);
-    return (wrapped >= NUM_BCIDS / 2) ? wrapped - NUM_BCIDS : wrapped;
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Reference model of one plane
   // ---------------------------------------------------------------------------
@@ -170,7 +165,8 @@ module tb_tt_plane;
       end
       if (word.ctrl && kind == 1) begin
         int xing = wrap_bcid(int'(word.data[29:18]) + word.ofs_bc);
-        int ahead = signed_bcid(xing - int'(time_now.bcid));
+        int ahead = wrap_bcid(xing - int'(time_now.bcid));
+        int behind = wrap_bcid(int'(time_now.bcid) - xing);
         int window_crossings = dec.window_two ? 2 : 1;
         if (open_valid && open_map != '0) begin
           if (snap_valid) begin
@@ -184,12 +180,11 @@ module tb_tt_plane;
           snaps++;
         end
         open_valid = 1'b0;
-        if (ahead > SPAN_AHEAD) begin
+        if (ahead >= SPAN_AHEAD + 1 && ahead <= NUM_BCIDS / 2) begin
           events[PC_SPAN_MAPS] = 1'b1;
           mode = MODE_LATE;
-        end else if (signed_bcid(
-                int'(time_now.bcid) - xing
-            ) >= int'(dec.trig_delay) - window_crossings + 1) begin
+        end else if (behind >= int'(dec.trig_delay) - window_crossings + 1 &&
+                     behind <= NUM_BCIDS / 2 - 1) begin
           events[PC_LATE_MAPS] = 1'b1;
           mode = MODE_LATE;
         end else begin
@@ -633,6 +628,20 @@ module tb_tt_plane;
   // ---------------------------------------------------------------------------
   // Every word check and mode, one case after the other.
   task automatic test_words();
+    int header_offsets[] = '{
+        16,
+        17,
+        18 + $urandom_range(100),
+        NUM_BCIDS / 2 - 1,
+        NUM_BCIDS / 2,
+        NUM_BCIDS / 2 + 1,
+        NUM_BCIDS / 2 + 2,
+        -NUM_BCIDS / 2 + 1,
+        -set_trig_delay,
+        -set_trig_delay + set_window,
+        -set_trig_delay + set_window - 1,
+        0
+    };
     run_crossings(3);
     send_record(0, 1, 2, 8'hff);
     send_header(tb_bcid + 1);
@@ -661,19 +670,14 @@ module tb_tt_plane;
     drain_link();
     run_crossings(2);
 
-    // late and out-of-span headers, then records in LATE
-    send_header(tb_bcid - set_trig_delay);
-    send_random_record();
-    send_header(tb_bcid + 17 + $urandom_range(100));
-    send_random_record();
-    send_header(tb_bcid + 16);
-    send_random_record();
-    send_header(tb_bcid - set_trig_delay + set_window);
-    send_random_record();
-    send_header(tb_bcid + NUM_BCIDS / 2);
-    send_random_record();
-    send_header(tb_bcid + NUM_BCIDS / 2 + 1);
-    send_random_record();
+    // Headers at the edges of the span and of the late check, each acting
+    // in cycle 4 of the crossing it was sent in, then a record behind it
+    foreach (header_offsets[index]) begin
+      drain_link();
+      run_to_cycle(0);
+      send_header(tb_bcid + header_offsets[index]);
+      send_random_record();
+    end
     drain_link();
     run_crossings(2);
 
@@ -823,9 +827,9 @@ module tb_tt_plane;
     end
 
     // maps of crossings that TRIG_DELAY skips, retired by time 97 crossings
-    // later, one open and one waiting for its ring write, then no map of
-    // theirs 4,096 crossings later
-    for (int round = 0; round < 2; round++) begin
+    // later: left open, waiting for its ring write, and closed 110 and 120
+    // crossings after its crossing, then no map of theirs 4,096 crossings later
+    for (int round = 0; round < 4; round++) begin
       set_trig_delay = 96;
       run_crossings(100);
       first = wrap_bcid(tb_bcid - 60);
@@ -837,6 +841,10 @@ module tb_tt_plane;
       set_before = windows_set;
       if (round == 1) begin
         while (!(tb_bcid == wrap_bcid(first + RETIRE_BEHIND - 1) && tb_cycle == 6)) run_cycle();
+        send_header(tb_bcid + 1);
+      end
+      if (round >= 2) begin
+        while (tb_bcid != wrap_bcid(first + ((round == 2) ? 110 : 120))) run_cycle();
         send_header(tb_bcid + 1);
       end
       run_crossings(NUM_BCIDS);
