@@ -712,14 +712,15 @@ class dmp_tt_model;
     if (pm.headers_in_xing == 3) port_worst_check();
 
     // check
+    // both differences modulo 4,096, from 0 to 4,095
     b      = tt_bcid(int'(s.data[29:18]) + s.ofs_bc);
-    ahead  = tt_bcid_diff(b, bcid);
-    behind = tt_bcid_diff(bcid, b);
-    if (ahead > TT_SPAN_AHEAD) begin
+    ahead  = tt_bcid(b - bcid);
+    behind = tt_bcid(bcid - b);
+    if (ahead > TT_SPAN_AHEAD && ahead <= TT_BCIDS / 2) begin
       pm.mode = MODE_LATE;
       count(p, PC_SPAN_MAPS);
       cover_span_map++;
-    end else if (behind >= bundle.trig_delay - bundle.window + 1) begin
+    end else if (behind >= bundle.trig_delay - bundle.window + 1 && behind < TT_BCIDS / 2) begin
       pm.mode = MODE_LATE;
       count(p, PC_LATE_MAPS);
       cover_late_map++;

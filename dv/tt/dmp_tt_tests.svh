@@ -656,6 +656,20 @@ class dmp_tt_tests;
       end
       env.wait_crossings(16);
     end
+
+    // headers 2,048 crossings ahead (out of span) and 2,047 behind (late),
+    // with a record after each
+    for (int p = 0; p < TT_PLANES; p++) begin
+      longint at;
+      at = cycle_of(2, 4) - TT_ACTION_DELAY;
+      env.tele.planes[p].force_word(at, tt_header_word(HDR_STREAM, tt_bcid(bcid_ahead(2) + 2048)), 1'b1);
+      env.tele.planes[p].force_word(at + 4, tt_record_word(20, 20, 8'h01), 1'b0);
+      env.tele.planes[p].force_word(at + 8, tt_header_word(HDR_STREAM, tt_bcid(bcid_ahead(2) + 2049)), 1'b1);
+      env.tele.planes[p].force_word(at + 12, tt_record_word(21, 20, 8'h01), 1'b0);
+      env.tele.planes[p].force_word(at + 16, tt_header_word(HDR_STREAM, tt_bcid(bcid_ahead(3) + 16)), 1'b1);
+      env.tele.planes[p].force_word(at + 20, tt_record_word(22, 20, 8'h01), 1'b0);
+    end
+    env.wait_crossings(4);
     settle();
   endtask
 
