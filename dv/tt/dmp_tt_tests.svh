@@ -661,7 +661,7 @@ class dmp_tt_tests;
     // with a record after each
     for (int p = 0; p < TT_PLANES; p++) begin
       longint at;
-      at = cycle_of(2, 4) - TT_ACTION_DELAY;
+      at = cycle_of(2, 0) - TT_ACTION_DELAY;
       env.tele.planes[p].force_word(at, tt_header_word(HDR_STREAM, tt_bcid(bcid_ahead(2) + 2048)), 1'b1);
       env.tele.planes[p].force_word(at + 4, tt_record_word(20, 20, 8'h01), 1'b0);
       env.tele.planes[p].force_word(at + 8, tt_header_word(HDR_STREAM, tt_bcid(bcid_ahead(2) + 2049)), 1'b1);
