@@ -972,17 +972,17 @@ level in STATUS.TRIG_LEVEL whenever the bus is free and fail if it reaches
    =================== ==================== =====================================
    Target              Test                 Result
    =================== ==================== =====================================
-   Trigger-ID checking mc_target_trigger_id 0 errors over 810 events and 6,480
+   Trigger-ID checking mc_target_trigger_id 0 errors over 864 events and 6,912
                                             blocks, with every error kind of
-                                            mc_random; 21,106 counter reads,
-                                            all exact
-   Lossless            mc_target_lossless   0 errors over 5,973 events and
-                                            1,003,190 records, no chip buffer
-                                            overflow; 45 of 43,397 frames
-                                            corrupted, 8 of 5,882 return words
+                                            mc_random; 20,899 counter reads,
+                                            20,898 of them exact
+   Lossless            mc_target_lossless   0 errors over 5,986 events and
+                                            1,005,036 records, no chip buffer
+                                            overflow; 50 of 43,511 frames
+                                            corrupted, 9 of 5,891 return words
                                             lost, round trip 1,000 cycles,
                                             uplink ready on two thirds of
-                                            cycles; trigger queue at most 13
+                                            cycles; trigger queue at most 11
                                             of 64
    Retry under errors  mc_retry_target      0 errors over 6,000 events and
                                             1,008,126 records, each delivered
