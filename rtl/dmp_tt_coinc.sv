@@ -342,6 +342,15 @@ module dmp_tt_coinc
   a_start_in_cycle_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dec.start |-> i_time.cycle == '0);
 
+  // The slices of one decision enter in four cycles, so its bundle must
+  // hold through the crossing, up to a bunch-crossing reset.
+  a_bundle_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_time.cycle != cycle_t'(LAST_CYCLE) && !i_time.bc_reset |=>
+      i_time.bc_reset || $stable(
+      {i_dec.active, i_dec.road_x, i_dec.road_y, i_dec.min_planes, i_dec.plane_en}
+  ));
+
   a_one_decision_per_crossing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_result.valid |=> !o_result.valid [* LAST_CYCLE]);

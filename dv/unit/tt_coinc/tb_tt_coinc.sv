@@ -783,8 +783,8 @@ module tb_tt_coinc;
     rst_n = 1'b0;
     for (int dut = 0; dut < NUM_DUTS; dut++) current[dut] = null;
     drive(1'b0, 1'b0, 1'b1);
-    repeat (RESET_CYCLES) @(negedge clk);
-    rst_n = 1'b1;
+    // The cycle loop releases the reset with cycle 0 of the first crossing.
+    repeat (RESET_CYCLES - 1) @(negedge clk);
 
     case (test_name)
       "sweep": begin
