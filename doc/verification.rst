@@ -1139,3 +1139,260 @@ sent no idle word inside any readout, so the IDLE_CLOSE rule holds
 with its whole margin of 16 words at this link rate. Both EOCs' scoreboards
 found no error, and no block of chips 0 and 1 was STALE, MISSING, LATE or
 TRUNCATED. Verilator gives the same figures for mc_chained_short.
+
+9. Telescope Track Trigger
+==========================
+
+9.1 Testbench
+-------------
+
+The track trigger's top-level testbench (``tb_track_trigger`` in ``dv/tt``)
+instantiates ``dmp_track_trigger`` with six planes. It is written in plain
+classes, runs in both simulators and draws every random value from its own
+generator seeded by ``+seed``. Expected values come from one
+transaction-level reference model, written from the track trigger datasheet
+without reference to the RTL, which sees only the ports: the plane words,
+``i_bc_rst``, ``i_busy``, the APB accesses and the record port transfers of
+each cycle. The components are listed below.
+
+.. table:: Track trigger testbench components
+
+   ================ ============================================================
+   Component        Function
+   ================ ============================================================
+   telescope        straight tracks at uniform positions with a slope spread
+                    of up to 2 pixels a plane, scattering of up to one bin,
+                    a plane efficiency, a chance per plane that the hit falls
+                    in the next crossing, 1 or 2 pixels a hit, noise pixels,
+                    and a fixed misalignment per plane that the OFS_COL,
+                    OFS_ROW and OFS_BC registers undo
+   plane source     one per plane, an EOC in stream mode: a type-1 header for
+                    each crossing with hits, OVERFLOW and DROP bits, records in
+                    EOC geometry, idle words, and a link latency with jitter
+                    that never reorders a plane's words and keeps them at
+                    least four cycles apart. Errors: decode errors, loss of
+                    lock, type-2 and type-3 headers, words inside the four-cycle
+                    spacing, crossings delayed past the late limit and headers
+                    out of span
+   record sink      random ``i_ready`` and stalls, ``o_data`` held while not
+                    ready
+   busy source      random busy periods and ``i_busy`` in chosen cycles
+   APB model        reads and writes with an exact setup cycle, so that a write
+                    can be answered in a chosen cycle, and STATUS and counter
+                    reads whenever the bus is free
+   reference model  time base, receivers, open maps, snapshots, ring rows and
+                    valid bits, decision bundle, coincidence, issue checks,
+                    dead time, trigger ID, record FIFO and counters, stepped
+                    once a cycle
+   ================ ============================================================
+
+The model follows every cycle rule of the datasheet. A word at the port in
+cycle *t* is kept with the offsets and USE_ERROR in force in *t* + 1 and acts
+in *t* + 3. A write is taken as answered in its completion cycle and in
+force from the next cycle. BC_RST, TRIG_FORCE, ID_CLEAR and counter clears
+act in the completion cycle itself. A snapshot writes its two rows in the
+first two write cycles after its close, and the window map of each crossing
+is the OR of the open map, the snapshot and the ring slot as they stand
+before cycle 0 of the decision. Before every test the model is run on
+hand-worked cases (the bins of a record under offsets, dilation at the
+matrix edge, a two-plane trigger with its cycle, first bin and mask, the
+WINDOW 2 twin, and a late header).
+
+The testbench compares ``o_trig`` and ``o_trig_id`` in every cycle, and every
+record word that transfers, with the model. A counter read is compared with
+the model's count after the first access cycle, and a STATUS read with the
+state of that cycle (FIFO_LEVEL as it stood at its start). At the end of
+every test the planes are drained, every decision runs, the record port is
+emptied and every counter and register is read. Mismatches of the outputs,
+of FIFO_LEVEL and of the other checks are counted apart in the log.
+
+9.2 Tests
+---------
+
+The tests are listed below. Each runs in the simulator of record and in
+Verilator, except the target runs, which run in the simulator of record
+only. Every test runs from a random register state with assertions
+on.
+
+.. table:: Track trigger tests
+
+   ===================== ==========================================================
+   Test                  Stimulus
+   ===================== ==========================================================
+   tt_registers          reset values, refused MIN_PLANES, ROAD, WINDOW and
+                         TRIG_DELAY values, the ends of each range, bits outside
+                         the fields, offsets read back sign-extended, writes to
+                         ID and STATUS, reads of TRIG_FORCE and BC_RST, unmapped,
+                         absent-plane and misaligned addresses, counter clears,
+                         then a short run
+   tt_tracks             40 lone tracks through six misaligned planes, each
+                         triggered on the crossing before its own
+   tt_edges              tracks at every matrix edge and corner, with offsets that
+                         push the pixels of planes 0 to 2 off the matrix, at
+                         MIN_PLANES 3 (trigger, mask 0x38) and 4 (none)
+   tt_roads              two groups of planes 0 to 5 bins apart in each axis at
+                         ROAD 0, 1 and 2
+   tt_min_planes         MIN_PLANES 1 to 6 with one plane fewer and exactly
+                         enough, and single noise pixels at MIN_PLANES 1
+   tt_window             WINDOW 1 and 2 with random planes one crossing late
+   tt_twin               the WINDOW 2 twin and tracks two and three crossings on,
+                         at DEADTIME 0, 1 and 2
+   tt_open_quiet         one track, then 4,200 quiet crossings; a track whose
+                         open maps are closed by headers 4,090 crossings later;
+                         an open map skipped by a lower TRIG_DELAY and retired by
+                         time
+   tt_port_worst         three header-only crossings in one crossing's time on
+                         every plane, at every phase, then header and record
+                         pairs with closes eight cycles apart
+   tt_late_records       records before, at and after their decision's start, a
+                         header at the late limit and one inside it, headers
+                         16 and 2,048 crossings ahead and 2,047 behind
+   tt_bcid_wrap          tracks around BCID 4,095
+   tt_bc_reset           bunch-crossing resets under traffic by ``i_bc_rst``,
+                         by BC_RST and by both in one cycle, a second reset
+                         inside the hold, tracks acting in the hold and after
+   tt_fifo_full          forced triggers with the record port stalled, past a
+                         full FIFO, with RECORD_LOST on the next record
+   tt_busy_force         TRIG_FORCE answered in cycles 9, 10 and 11, two forces
+                         before one check, forces with busy and with a positive
+                         decision
+   tt_busy_edges         ``i_busy`` high only in cycle 10, 11 or the next cycle 0
+                         around an issue check, with and without TRIG_FORCE
+   tt_bundle_edges       MIN_PLANES written in cycles 8 to 11 before the bundle of
+                         a five-plane track's decision is taken, and ID_CLEAR
+                         and counter clears answered in an issue check's cycle
+   tt_settings           every setting changed at random cycles under traffic
+   tt_delay_lower        TRIG_DELAY lowered from 96 under traffic, then the
+                         crossings that share the slots of those never decided,
+                         and an open map of a skipped crossing closed 110 and
+                         120 crossings later, before the crossing that shares
+                         its slot
+   tt_disable_plane      a plane disabled and enabled again, then the crossings
+                         that share the slots it left
+   tt_reset              reset in mid-traffic, then an APB access, a plane word
+                         and ``i_bc_rst`` in the first cycle after reset
+   tt_errors             every error kind at four times the random test's rates
+   tt_saturation         wide noise at road 2 and MIN_PLANES 1, more than 255
+                         coincident bins
+   tt_random_s1 to _s3   20,000 crossings of random telescope traffic with every
+                         error kind, random settings changed under traffic,
+                         bunch-crossing resets, busy and record port stalls
+   tt_efficiency_short   the efficiency target's stimulus over 20,000 crossings
+   tt_rated_short        the rated input target's stimulus over 5,000 crossings
+   tt_chained_short      the chained test of section 9.5 with 30 tracks
+   tt_target_decisions   10^6 crossings of the random test's traffic
+   tt_target_efficiency  the efficiency target, 250,000 crossings
+   tt_target_rated       the rated input target, 100,000 crossings
+   tt_target_chained     the chained test with 1,000 tracks
+   ===================== ==========================================================
+
+9.3 Targets
+-----------
+
+The target tests print ``TARGET name: figure (limit) MET`` or ``MISSED``, and
+a miss fails the test. A track qualifies for the efficiency target when at
+least five planes see it on bins within the road of a common bin. It must
+then have a trigger of its own crossing or of the one before, or a decision
+of one of them vetoed or suppressed. The fake rate is measured over half as
+many crossings of noise alone. The results of seed 1 in the simulator of
+record are listed below, from ``make test ONLY='^tt_target_'``.
+
+.. table:: Track trigger targets
+
+   ============ ==================== ============================================
+   Target       Test                 Result
+   ============ ==================== ============================================
+   Decisions    tt_target_decisions  0 errors over 1,000,446 crossings of
+                                     random traffic with every error kind, 53
+                                     bunch-crossing resets and settings changed
+                                     under traffic: 148,177 triggers, 295,980
+                                     record words, 2,397,047 register reads
+                                     checked
+   Efficiency   tt_target_efficiency 21,377 of 21,391 qualifying tracks
+                                     triggered, 14 with a decision vetoed or
+                                     suppressed, 0 missed, over 250,000
+                                     crossings; 0 late records or maps
+   Fake rate    tt_target_efficiency 0 triggers over 125,000 crossings of
+                                     noise alone (below 320 Hz)
+   Rated input  tt_target_rated      600,000 headers and 1,200,000 records over
+                                     100,000 crossings, every word taken, 0
+                                     lost, 0 late; 8,259 triggers, each in
+                                     cycle 0 of the crossing TRIG_DELAY + 1
+                                     after its own
+   Chained      tt_target_chained    1,000 tracks, 1,000 triggers, each read
+                                     out once by the EOC under test with the
+                                     track's hit under its crossing's header;
+                                     0 errors in the three EOC scoreboards
+   ============ ==================== ============================================
+
+The decisions run raises TRIG_DELAY during a hold in one of its settings
+changes, so 16 of its decisions read crossings whose words the hold had
+discarded. The datasheet excludes such a change from its limits. The block
+and the model decided them alike.
+
+9.4 Cover Points
+----------------
+
+The track trigger's runs print the cover points below as ``cover:`` lines,
+counted by the reference model from what it observes at the ports.
+
+.. table:: Track trigger cover points
+
+   ====================== ===================================================== ================
+   Cover point            Counted when                                          Test
+   ====================== ===================================================== ================
+   tt_port_worst          every enabled plane acts on three type-1 headers in   tt_port_worst
+                          one crossing
+   tt_close_spacing       a plane closes a non-empty map eight cycles after its tt_port_worst
+                          last one
+   tt_fifo_full           a record meets a full record FIFO                     tt_fifo_full
+   tt_busy_veto           a candidate is vetoed by ``i_busy``                   tt_busy_edges
+   tt_suppressed          a candidate is suppressed by the dead time            tt_twin
+   tt_forced              a forced trigger is issued                            tt_busy_force
+   tt_retire_decision     an open map or snapshot is retired at its decision    tt_open_quiet
+   tt_retire_time         an open map or snapshot is retired by time            tt_open_quiet
+   tt_late_map            a type-1 header is late                               tt_late_records
+   tt_span_map            a type-1 header is out of span                        tt_errors
+   tt_hold                a non-idle word is discarded in the hold              tt_bc_reset
+   tt_bcid_wrap           a positive decision reads crossing 4,095              tt_bcid_wrap
+   tt_count_saturation    a decision has more than 255 coincident bins          tt_saturation
+   tt_open_at_decision    a decision reads an open map of its crossing          tt_tracks
+   ====================== ===================================================== ================
+
+9.5 Chained Test
+----------------
+
+The chained testbench (``tb_tt_chain`` in ``dv/tt_chain``) places two EOC
+large builds in stream mode on planes 0 and 1 of the track trigger, and an
+EOC small build in triggered mode, with LATENCY 41 (TRIG_DELAY + 1) and
+WINDOW 2, on ``o_trig`` and ``o_trig_id`` as the device under test. Planes 2
+to 5 come from the plane sources of section 9.1. Each EOC's matrix, sampler,
+APB model, reference model and scoreboard are used unchanged, and each EOC
+output reaches its plane port through a link that takes one word in four
+cycles and presents it 16 cycles later. All blocks leave reset in the same
+cycle and take one ``i_bc_rst`` pulse in the same cycle, so that they count
+the same crossings.
+
+A track is a straight line through every plane and the device under test at
+one pixel in columns 4 to 123, the columns of the small build's one sector.
+The EOCs see it as one word at a random fine time inside the track's
+crossing, and planes 2 to 5 as one hit. Tracks follow each other 4 to 12
+crossings apart. The track trigger runs with TRIG_DELAY 40, WINDOW 2,
+DEADTIME 1, MIN_PLANES 6 and ROAD 1. The checks are listed below.
+
+.. table:: Chained test checks
+
+   ============== ===============================================================
+   Check          Rule
+   ============== ===============================================================
+   EOC outputs    each EOC's output against its own reference model
+   track trigger  every trigger, record and counter against the track
+                  trigger's reference model, which observes the plane ports
+   readouts       one readout of the device under test for each trigger, with
+                  the trigger's ID and no timeout header
+   hits           the readout of every trigger holds the device's hit of the
+                  track whose crossing starts TRIG_DELAY or TRIG_DELAY + 1
+                  crossings before the trigger, under the header of that
+                  crossing
+   efficiency     every track has a trigger
+   ============== ===============================================================
