@@ -52,8 +52,8 @@ module tb_tt_plane;
   // ---------------------------------------------------------------------------
   // Reference model of one plane
   // ---------------------------------------------------------------------------
-  // Written from the datasheet's intake, ring and window rules. A word acts
-  // three cycles after the port, with the offsets of the cycle after the port.
+  // Intake, ring and window maps, cycle by cycle. A word acts three cycles
+  // after the port, with the offsets of the cycle after the port.
   class plane_model;
     port_word_t pipe             [      PIPE_DEPTH];
     mode_e      mode;
