@@ -312,6 +312,10 @@ module tb_tt_coinc;
   int reset_tail = 0;
   int bc_reset_rate = 0;
   int active_percent = 92;
+  int random_from = -1;
+  int random_active_percent = 92;
+  int random_bc_reset_rate = 0;
+  int random_unit_reset_rate = 0;
   int unit_reset_rate = 0;
 
   // directed decisions per unit, and sweep positions
@@ -488,7 +492,7 @@ module tb_tt_coinc;
       directed[dut].push_back(d);
     end
 
-    // counts around saturation, the same order in every plane
+    // counts around saturation, the same bins in every plane
     for (int i = 0; i < NUM_SATURATION_COUNTS; i++) begin
       decision d;
       int      order[NUM_BINS];
@@ -643,51 +647,58 @@ module tb_tt_coinc;
       bit bc_reset;
       bit active_drop;
       bit unit_reset;
+      bit in_reset;
       int length;
 
       @(negedge clk);
       now++;
 
       // tail of a unit reset: the time base and decisions are in reset too
-      if (reset_tail > 0) begin
-        check_outputs(1'b1);
+      in_reset = reset_tail > 0;
+      check_outputs(in_reset);
+      if (in_reset) begin
         rst_n = 1'b0;
-        drive(1'b0, 1'b0, 1'b1);
         reset_tail--;
-        continue;
+      end else if (cycle == 0 && crossings < stop) begin
+        if (crossings == random_from) begin
+          active_percent  = random_active_percent;
+          bc_reset_rate   = random_bc_reset_rate;
+          unit_reset_rate = random_unit_reset_rate;
+        end
+        start_crossing();
       end
-
-      check_outputs(1'b0);
-      if (cycle == 0 && crossings < stop) start_crossing();
 
       bc_reset    = 1'b0;
       active_drop = 1'b0;
       unit_reset  = 1'b0;
       length      = 0;
-      if (bc_reset_xing.size() != 0 && bc_reset_xing[0] == crossings &&
-          bc_reset_cycle[0] == cycle) begin
-        bc_reset    = 1'b1;
-        active_drop = bc_reset_drop[0];
-        void'(bc_reset_xing.pop_front());
-        void'(bc_reset_cycle.pop_front());
-        void'(bc_reset_drop.pop_front());
-      end else if (bc_reset_rate != 0 && pick(1, bc_reset_rate) == 1) begin
-        bc_reset    = 1'b1;
-        active_drop = chance(50);
-      end
-      if (!bc_reset && unit_reset_xing.size() != 0 && unit_reset_xing[0] == crossings &&
-          unit_reset_cycle[0] == cycle) begin
-        unit_reset = 1'b1;
-        length     = unit_reset_length[0];
-        void'(unit_reset_xing.pop_front());
-        void'(unit_reset_cycle.pop_front());
-        void'(unit_reset_length.pop_front());
-      end else if (!bc_reset && unit_reset_rate != 0 && pick(1, unit_reset_rate) == 1) begin
-        unit_reset = 1'b1;
-        length     = pick(1, 5);
+      if (!in_reset) begin
+        if (bc_reset_xing.size() != 0 && bc_reset_xing[0] == crossings &&
+            bc_reset_cycle[0] == cycle) begin
+          bc_reset    = 1'b1;
+          active_drop = bc_reset_drop[0];
+          void'(bc_reset_xing.pop_front());
+          void'(bc_reset_cycle.pop_front());
+          void'(bc_reset_drop.pop_front());
+        end else if (bc_reset_rate != 0 && pick(1, bc_reset_rate) == 1) begin
+          bc_reset    = 1'b1;
+          active_drop = chance(50);
+        end
+        if (!bc_reset && unit_reset_xing.size() != 0 && unit_reset_xing[0] == crossings &&
+            unit_reset_cycle[0] == cycle) begin
+          unit_reset = 1'b1;
+          length     = unit_reset_length[0];
+          void'(unit_reset_xing.pop_front());
+          void'(unit_reset_cycle.pop_front());
+          void'(unit_reset_length.pop_front());
+        end else if (!bc_reset && unit_reset_rate != 0 && pick(1, unit_reset_rate) == 1) begin
+          unit_reset = 1'b1;
+          length     = pick(1, 5);
+        end
       end
 
-      drive(bc_reset, active_drop, 1'b0);
+      drive(bc_reset, active_drop, in_reset);
+      if (in_reset) continue;
       rst_n = !unit_reset;
 
       // The present cycle's registers still run in the first cycle of a
@@ -786,10 +797,36 @@ module tb_tt_coinc;
     // The cycle loop releases the reset with cycle 0 of the first crossing.
     repeat (RESET_CYCLES - 1) @(negedge clk);
 
+    // Every test runs one stretch of crossings. The random settings and
+    // reset rates apply from crossing random_from on.
+    case (test_name)
+      "sweep": total = NUM_ROADS * planes_of(NUM_DUTS - 1) * (1 << planes_of(NUM_DUTS - 1));
+      "positions": begin
+        for (int dut = 0; dut < NUM_DUTS; dut++) add_directed(dut);
+        total = directed[0].size();
+        for (int dut = 1; dut < NUM_DUTS; dut++) begin
+          if (directed[dut].size() > total) total = directed[dut].size();
+        end
+      end
+      "reset": begin
+        plan_resets();
+        active_percent         = 100;
+        random_from            = bc_reset_xing.size() * 3 + unit_reset_xing.size() * 3 + 10;
+        random_bc_reset_rate   = 200;
+        random_unit_reset_rate = 2000;
+        total                  = random_from + RANDOM_CROSSINGS / 2;
+      end
+      default: begin
+        random_from            = 0;
+        random_bc_reset_rate   = 400;
+        random_unit_reset_rate = 4000;
+        total                  = RANDOM_CROSSINGS;
+      end
+    endcase
+    run_crossings(total);
+
     case (test_name)
       "sweep": begin
-        total = NUM_ROADS * planes_of(NUM_DUTS - 1) * (1 << planes_of(NUM_DUTS - 1));
-        run_crossings(total);
         for (int dut = 0; dut < NUM_DUTS; dut++) begin
           int planes;
           planes = planes_of(dut);
@@ -806,11 +843,6 @@ module tb_tt_coinc;
         end
       end
       "positions": begin
-        for (int dut = 0; dut < NUM_DUTS; dut++) add_directed(dut);
-        total = directed[0].size();
-        for (int dut = 1; dut < NUM_DUTS; dut++)
-        if (directed[dut].size() > total) total = directed[dut].size();
-        run_crossings(total);
         for (int dut = 0; dut < NUM_DUTS; dut++) begin
           for (int bin = 0; bin < NUM_BINS; bin++) begin
             if (!single_at[dut][bin])
@@ -819,17 +851,10 @@ module tb_tt_coinc;
         end
         require(C_FIRST_CORNER, "first bin in a corner");
         require(C_FIRST_EDGE, "first bin on an edge");
-        require(C_COUNT_255, "255 coincident order");
-        require(C_COUNT_256, "256 coincident order");
+        require(C_COUNT_255, "255 coincident bins");
+        require(C_COUNT_256, "256 coincident bins");
       end
       "reset": begin
-        plan_resets();
-        active_percent = 100;
-        run_crossings(bc_reset_xing.size() * 3 + unit_reset_xing.size() * 3 + 10);
-        active_percent  = 92;
-        bc_reset_rate   = 200;
-        unit_reset_rate = 2000;
-        run_crossings(RANDOM_CROSSINGS / 2);
         for (int dut = 0; dut < NUM_DUTS; dut++) begin
           for (int c = 0; c < CYCLES_PER_XING; c++) begin
             if (!cut_at_cycle[dut][c])
@@ -841,11 +866,7 @@ module tb_tt_coinc;
         require(C_BC_RESET_AT_RESULT, "bunch-crossing reset in the result cycle");
         require(C_UNIT_RESET_CUT, "decision cut by a reset");
       end
-      default: begin
-        bc_reset_rate   = 400;
-        unit_reset_rate = 4000;
-        run_crossings(RANDOM_CROSSINGS);
-      end
+      default: ;
     endcase
 
     require(C_POSITIVE, "positive decision");
