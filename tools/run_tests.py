@@ -254,6 +254,7 @@ def main():
         parser.add_argument("--" + name, default="", required=name == "out")
     for name in ("netlist", "library"):  # block=netlist and cell models of a gate-level run
         parser.add_argument("--" + name, action="append", default=[])
+    parser.add_argument("--skip-long", action="store_true", help="leave out the long runs marked record")
     args = parser.parse_args()
 
     args.netlists = dict(spec.split("=", 1) for spec in args.netlist)
@@ -265,7 +266,8 @@ def main():
     missing = [path for path in list(args.netlists.values()) + args.library if not os.path.isfile(path)]
     if missing or args.netlist and not args.library:
         sys.exit(f"missing input {missing[0] if missing else 'cell model files'}")
-    tests = [test for test in read_list(args.test_list) if re.search(args.only, test.name)]
+    tests = [test for test in read_list(args.test_list) if re.search(args.only, test.name)
+             and not (args.skip_long and test.record_only)]
     if args.netlist:
         if any(test.top not in GL_BLOCKS for test in tests):
             sys.exit("a gate-level test has a testbench top of no block")

@@ -44,12 +44,15 @@ pnr_flow = $(MAKE) --no-print-directory -C $(4) -f $(FLOW_HOME)/Makefile \
 
 # Regression
 # SIMULATORS picks a subset, and the word record stands for the simulator of
-# record. TIMEOUT is in seconds per build or run. Coverage is counted in
-# Verilator only. $(call cover_tests,out_dir,options,only)
+# record. TIMEOUT is in seconds per build or run. LONG_TESTS=skip leaves out
+# the long target runs marked record. Coverage is counted in Verilator only.
+# $(call cover_tests,out_dir,options,only)
 SIMULATORS     ?= poppy verilator
 TIMEOUT        ?=
+LONG_TESTS     ?= run
 
 run_tests = python3 tools/run_tests.py $(TEST_LIST) --out $(1) --jobs $(JOBS) $(if $(ONLY),--only '$(ONLY)') \
+	$(if $(filter skip,$(LONG_TESTS)),--skip-long) \
 	--simulators '$(patsubst record,$(SIM_RECORD),$(SIMULATORS))' $(if $(TIMEOUT),--timeout $(TIMEOUT)) \
 	--results $(1)/results.tsv
 cover_tests = python3 tools/run_tests.py $(TEST_LIST) --out $(1) --jobs $(JOBS) $(if $(3),--only '$(3)') \
