@@ -75,11 +75,12 @@ include tools/tools.mk
 # Continuous integration
 # -----------------------------------------------------------------------------
 # The regression runs in the simulator of record, and the coverage run the
-# same tests in Verilator.
+# same tests in Verilator. The long target runs marked record only measure
+# figures and are left to make test, to keep the run inside half an hour.
 ci:
 	$(MAKE) lint
 	$(MAKE) elab
-	$(MAKE) test SIMULATORS=record
+	$(MAKE) test SIMULATORS=record LONG_TESTS=skip
 	$(MAKE) coverage
 	$(MAKE) mutants
 	$(MAKE) formal
