@@ -1140,6 +1140,66 @@ with its whole margin of 16 words at this link rate. Both EOCs' scoreboards
 found no error, and no block of chips 0 and 1 was STALE, MISSING, LATE or
 TRUNCATED. Verilator gives the same figures for mc_chained_short.
 
+8.7 Gate-level Run
+------------------
+
+``make gatelevel`` also runs the concentrator's testbench on the netlist of
+the ``mc`` run of ``make synth``, and ``SIGNOFF_BLOCKS=mc`` runs it alone. A
+shell in ``dv/gl`` takes the place of ``dmp_concentrator`` and holds the
+netlist, whose top is renamed ``dmp_concentrator_netlist``, with a monitor of
+its own. The cells and the SRAM macros run as in section 6, without delays,
+and every register starts unknown. The checkers bound into RTL units are left
+out, because those units are absent from the flat netlist.
+
+The monitor applies the checks of section 6.1 to the concentrator's ports,
+after every reset of the run, as listed below.
+
+.. table:: Concentrator gate-level checks
+
+   ============================== ================================================
+   Cycles                         Check
+   ============================== ================================================
+   the first cycle of the run     at least one output bit unknown
+   in reset, from the first       ``o_valid``, ``o_pready`` and ``o_pslverr`` are 0
+   from the first after reset     ``o_valid``, ``o_first``, ``o_last``,
+                                  ``o_pready`` and ``o_pslverr`` are 0 or 1
+   after reset, ``o_valid`` high  ``o_data`` has no X or Z bit
+   after reset, APB read answered ``o_prdata`` has no X or Z bit
+   ============================== ================================================
+
+The test is listed below. It is the lossless run of section 8.3 with two
+additions: ``+reset_records`` resets the block once, after the given number of
+records, in a cycle that has a frame on the uplink and a record on a chip link,
+and ``+frame_ppm`` and ``+return_ppm`` raise the channel's error rates so that
+a short run meets them. A run passes only with the conditions of section 6.2,
+the listed number of records checked with no error, a corrupted frame, a lost
+or corrupted return word, and a second reset that cuts an event the DAQ end
+has begun to take.
+
+.. table:: Concentrator gate-level test
+
+   ==================== ====================================== ============
+   Test                 Stimulus and length                    Records, min
+   ==================== ====================================== ============
+   gl_mc_lossless_short lossless traffic on eight chips, seed   20,000
+                        4, 20,000 records, frames corrupted at
+                        5,000 ppm, return words lost at 30,000
+                        ppm, one reset after 10,000 records
+   ==================== ====================================== ============
+
+One run of ``make gatelevel SIGNOFF_BLOCKS=mc`` on a netlist of 49,671 cells
+and 10,132 registers passed in 43 s. The scoreboard checked 157 events and
+26,473 records with no error. The channel corrupted 5 of 1,211 frames and lost
+4 of 160 return words, and the reset cut one event in mid-delivery. No control
+output was unknown after either reset, ``o_valid``, ``o_pready`` and
+``o_pslverr`` were 0 in all 29 reset cycles, and ``o_first`` and ``o_last``
+were unknown in the first reset cycle only.
+
+The first run, on the RTL before ``o_first`` and ``o_last`` were gated with the
+uplink's valid register, found ``o_last`` unknown for 5,443 cycles after reset,
+until the first frame was read from the replay buffer. The run covers one seed,
+and the seed is chosen so that the reset falls inside a delivered event.
+
 9. Telescope Track Trigger
 ==========================
 
