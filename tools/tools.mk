@@ -60,12 +60,8 @@ cover_tests = python3 tools/run_tests.py $(TEST_LIST) --out $(1) --jobs $(JOBS) 
 	$(if $(TIMEOUT),--timeout $(TIMEOUT)) --results $(1)/results.tsv
 
 # Equivalence
-# Each spec is name:top:build_enum:file_list:netlist:stages. The reference is
-# written with the synthesis libraries, so the macros stay cells and are
-# compared at their pins. Under EQ_GOLDEN_X=free the netlist has to agree
-# whatever an x of the RTL holds, and dont_care is the weaker claim that an x
-# may take any value. With EQ_FAULT set, a copy of each netlist with every
-# output driver complemented must then be found to differ.
+# Each spec is name:top:build_enum:file_list:netlist:stages. EQ_GOLDEN_X and
+# EQ_FAULT are described in README.rst.
 EQ_BUDGET      ?= 1800
 EQ_THREADS     ?= 2
 EQ_FAULT       ?=
@@ -111,9 +107,8 @@ equiv-synth-one:
 	  { tail -20 $(EQ_SYNTH_ONE_DIR)/synth/synth.log; exit 1; }
 
 # Gate level
-# Each block runs its own list and testbench files on the netlist of one synth
-# run, the large build for the EOC. The netlist is synthesized again only when
-# an input is newer, and a failed run leaves none behind. The testbench
+# Each block's netlist comes from one synth run, the large build for the EOC,
+# and is synthesized again only when an input is newer. The testbench
 # instantiates the block by its own name, so the netlist's top is renamed and
 # held by a shell in dv/gl.
 GL_DIR        := $(BUILD_DIR)/gatelevel
