@@ -787,6 +787,37 @@ module tb_tt_plane;
     run_crossings(set_trig_delay + 4);
   endtask
 
+  // A map of crossing N + 16, the span's far edge, opened, filled and closed
+  // inside crossing N, so that its ring write follows that crossing's slot
+  // clear of N + 16.
+  task automatic test_span_edge();
+    for (int round = 0; round < 24; round++) begin
+      longint set_before;
+      int     xing;
+      set_window = (round % 2) + 1;
+      run_crossings(2);
+      run_to_cycle(LAST_CYCLE - RX_LATENCY);
+      xing = tb_bcid + 1 + SPAN_AHEAD;
+      send_header(xing);
+      send_record($urandom_range(3), $urandom_range(63), $urandom_range(63), $urandom_range(255, 1
+                  ));
+      send_header(xing + 1, 1, 1'b0, 1'b0, RATE_GAP + (round / 2) % 4);
+      drain_link();
+      set_before = windows_set;
+      run_crossings(SPAN_AHEAD + set_trig_delay + 2);
+      if (windows_set != set_before + set_window) begin
+        error_at($sformatf(
+                 "%0d windows set by the map of crossing %0d, expected %0d",
+                 windows_set - set_before,
+                 wrap_bcid(
+                     xing
+                 ),
+                 set_window
+                 ));
+      end
+    end
+  endtask
+
   // One track, then more than 4,096 quiet crossings, and a late header after
   // a gap of just under 4,096 crossings.
   task automatic test_retire();
@@ -1040,6 +1071,7 @@ module tb_tt_plane;
       "words": test_words();
       "offsets": test_offsets();
       "port": test_port();
+      "span_edge": test_span_edge();
       "retire": test_retire();
       "time_clear": test_time_clear();
       "bc_reset": test_bc_reset();
