@@ -1270,9 +1270,11 @@ of FIFO_LEVEL and of the other checks are counted apart in the log.
 ---------
 
 The tests are listed below. Each runs in the simulator of record and in
-Verilator, except the target runs, which run in the simulator of record
-only. Every test runs from a random register state with assertions
-on.
+Verilator, except the target runs and the chained tests, which run in the
+simulator of record only. The chained testbench's Verilator build takes
+longer than the regression's limit of 600 s per build. Built by hand it
+took about 20 minutes on a loaded machine and passed tt_chained_short in
+26 s. Every test runs from a random register state with assertions on.
 
 .. table:: Track trigger tests
 
