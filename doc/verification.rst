@@ -557,6 +557,13 @@ APB read carried an unknown bit. The target lines matched the RTL run of
 section 3. Synthesis of the large build took about 85 s before the tests,
 and the whole target 10 minutes.
 
+The whole list was run again by ``make gatelevel JOBS=2`` on the netlists of
+this release, after the register files took the shared APB access module
+(the large build at 211,625 cells). Every test of the EOC and the cluster
+finder passed with the records and headers given here and in section 7.6,
+and the concentrator's test with those of section 8.7. The run took 600 s,
+synthesis included, on a machine shared with other jobs.
+
 Two faults planted in copies of an earlier netlist of the large build were
 run once each. An output inverter of ``o_data`` replaced by a buffer failed
 gl_random_s1 in the scoreboard, and ``o_pslverr`` driven from a register
