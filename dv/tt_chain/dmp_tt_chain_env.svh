@@ -31,6 +31,7 @@ class dmp_tt_chain_env;
   localparam int     TRACKS        = 200;
   localparam int     DUT_COLUMNS   = 128;
   localparam longint DRAIN_XINGS   = 200;
+  localparam real    NOISE_RATE    = 2.0e6;
 
   dmp_env_pkg::dmp_env        eoc[EOCS];
   dmp_env_pkg::dmp_env        dut;
@@ -39,6 +40,7 @@ class dmp_tt_chain_env;
   dmp_tt_rng                  rng;
 
   longint                     tracks_wanted;
+  real                        noise_rate;
   dmp_tt_chain_track          tracks[$];
   dmp_tt_chain_readout        readouts[$];
   dmp_tt_chain_readout        current;
@@ -55,6 +57,7 @@ class dmp_tt_chain_env;
                virtual dmp_tt_if tt_vif, virtual dmp_tt_chain_if vif, longint seed);
     this.vif = vif;
     if (!$value$plusargs("tracks=%d", tracks_wanted)) tracks_wanted = TRACKS;
+    if (!$value$plusargs("noise_rate=%f", noise_rate)) noise_rate = NOISE_RATE;
     rng = new(seed ^ 64'h5454_4348_4149_4E00);
 
     for (int k = 0; k <= EOCS; k++) begin
@@ -63,6 +66,7 @@ class dmp_tt_chain_env;
       dmp_model_pkg::dmp_scoreboard sb;
       cfg      = new(k == EOCS);
       cfg.seed = 3 * seed + k;
+      cfg.rate = noise_rate;
       model    = new(k == EOCS);
       sb       = new(model);
       case (k)
@@ -191,6 +195,13 @@ class dmp_tt_chain_env;
     foreach (eoc[k]) if (eoc[k].origin_cycle != at + 1) fail($sformatf("EOC %0d counts from %0d", k,
                                                                        eoc[k].origin_cycle));
     if (dut.origin_cycle != at + 1) fail($sformatf("the EOC under test counts from %0d", dut.origin_cycle));
+
+    // random words in every EOC sector, which reach planes 0 and 1 and the
+    // readouts of the device under test
+    if (noise_rate > 0.0) begin
+      foreach (eoc[k]) eoc[k].matrix.start_all();
+      dut.matrix.start_all();
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -309,6 +320,8 @@ class dmp_tt_chain_env;
       $display("chain: link %0d carried %0d words to the track trigger", k, link_words[k]);
     $display("chain: %0d tracks, %0d triggered, %0d triggers, %0d readouts checked, %0d hits found in them",
              tracks.size(), triggered, tt.model.triggers.size(), readouts_checked, hits_found);
+    $display("chain: random EOC words at %0.1f M words/s per sector: planes %0d and %0d, device under test %0d",
+             noise_rate / 1.0e6, eoc[0].matrix.total_words(), eoc[1].matrix.total_words(), dut.matrix.total_words());
     if (triggered != tracks.size()) fail($sformatf("%0d of %0d tracks without a trigger", tracks.size() - triggered,
                                                    tracks.size()));
   endfunction
