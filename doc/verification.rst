@@ -1390,8 +1390,10 @@ record are listed below, from ``make test ONLY='^tt_target_'``.
                                      after its own
    Chained      tt_target_chained    1,000 tracks, 1,000 triggers, each read
                                      out once by the EOC under test with the
-                                     track's hit under its crossing's header;
-                                     0 errors in the three EOC scoreboards
+                                     track's hit under its crossing's header
+                                     (2,000 window headers and 1,082 records
+                                     read out); 0 errors in the three EOC
+                                     scoreboards
    ============ ==================== ============================================
 
 The decisions run raises TRIG_DELAY during a hold in one of its settings
@@ -1446,7 +1448,9 @@ A track is a straight line through every plane and the device under test at
 one pixel in columns 4 to 123, the columns of the small build's one sector.
 The EOCs see it as one word at a random fine time inside the track's
 crossing, and planes 2 to 5 as one hit. Tracks follow each other 4 to 12
-crossings apart. The track trigger runs with TRIG_DELAY 40, WINDOW 2,
+crossings apart. Every EOC sector also takes random words at 2 M words/s
+(``+noise_rate``), which reach planes 0 and 1 and the readouts of the device
+under test. The track trigger runs with TRIG_DELAY 40, WINDOW 2,
 DEADTIME 1, MIN_PLANES 6 and ROAD 1. The checks are listed below.
 
 .. table:: Chained test checks
