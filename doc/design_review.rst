@@ -379,9 +379,9 @@ TV2), are listed below.
      - high
      - TRIG_DELAY lowered from 96 to 2: an open map of a crossing that is never decided stayed open until its BCID came round, and a header 110 crossings later closed it into the slot of a live crossing, whose decision then took the stale map.
      - An open map or snapshot is also retired in cycle 0 of crossing *N* when its crossing is *N* - 97, older than any decision can read. The map unit asserts that every ring write lies in the live span.
-     - tt_delay_lower (open maps of skipped crossings closed 110 and 120 crossings later), tt_plane_retire
+     - tt_delay_lower (open maps of skipped crossings closed 110 and 120 crossings later), tt_plane_retire, tt_plane_span_edge
    * - TV2
      - medium
      - A header exactly 2,048 crossings from the block's count was neither late nor out of span when both differences were read as signed numbers, so it opened a crossing that shares the slot of the current one.
      - Both differences are taken modulo 4,096, and a header 17 to 2,048 crossings ahead is out of span.
-     - tt_plane_words, tt_errors (out-of-span headers)
+     - tt_plane_words, tt_late_records (headers 16, 17 and 2,048 crossings ahead and 2,047 behind)
