@@ -359,7 +359,7 @@ TV2), are listed below.
      - high
      - TRIG_DELAY lowered from 96 to 40 at crossing 1,000: crossings 904 to 959 were never decided and kept valid slots, so crossing 1,032 took the old map of 904 in a plane that sent nothing for it, and a fake trigger issued. A plane disabled and re-enabled left the same kind of slots.
      - In cycle 0 of every crossing *N* the valid bit of slot (*N* + 16) mod 128 is cleared in every plane, enabled or not.
-     - tt_delay_lower, tt_disable_plane (each followed by the crossings that share the old slots), tt_plane_time_clear
+     - tt_delay_lower, tt_disable_plane (each followed by the crossings that share the old slots), tt_plane_time_clear, tt_plane_span_edge (a map of crossing N + 16 written in crossing N, after its slot is cleared)
    * - TT4
      - medium
      - ``o_trig`` is registered, so its value is fixed at the end of cycle 11. Busy low in cycle 11 and high in cycle 0 vetoed by the rule while the pulse was already out.
@@ -379,7 +379,7 @@ TV2), are listed below.
      - high
      - TRIG_DELAY lowered from 96 to 2: an open map of a crossing that is never decided stayed open until its BCID came round, and a header 110 crossings later closed it into the slot of a live crossing, whose decision then took the stale map.
      - An open map or snapshot is also retired in cycle 0 of crossing *N* when its crossing is *N* - 97, older than any decision can read. The map unit asserts that every ring write lies in the live span.
-     - tt_delay_lower (open maps of skipped crossings closed 110 and 120 crossings later), tt_plane_retire, tt_plane_span_edge
+     - tt_delay_lower (open maps of skipped crossings closed 110 and 120 crossings later), tt_plane_retire
    * - TV2
      - medium
      - A header exactly 2,048 crossings from the block's count was neither late nor out of span when both differences were read as signed numbers, so it opened a crossing that shares the slot of the current one.
