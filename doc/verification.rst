@@ -1469,3 +1469,41 @@ DEADTIME 1, MIN_PLANES 6 and ROAD 1. The checks are listed below.
                   crossing
    efficiency     every track has a trigger
    ============== ===============================================================
+
+9.6 Unit Testbenches
+--------------------
+
+Four unit testbenches check one unit each, driving its bundles and ports
+directly. Each has a reference model of its own, written from the datasheet
+alongside the unit, so it is not independent of the unit's design. The
+top-level reference model above is the independent check. They are listed
+below.
+
+.. table:: Track trigger unit testbenches
+
+   ============== ===================== ===================================================
+   Testbench      Tests                 Stimulus and checks
+   ============== ===================== ===================================================
+   tb_tt_coinc    tt_coinc_sweep,       three copies at 2, 3 and 6 planes; every road,
+                  _positions, _reset,   MIN_PLANES and PLANE_EN combination, one coincident
+                  _random_s1, _s2       bin at each of the 512 positions, counts from 254
+                                        to 512, decisions back to back, a bunch-crossing
+                                        reset and a reset in every cycle of a crossing,
+                                        junk maps outside cycles 5 to 8; the result
+                                        compared in cycle 11
+   tb_tt_plane    tt_plane_words,       one receiver with its map unit, time and decision
+                  _offsets, _port,      bundles driven directly; every word check and
+                  _span_edge, _retire,  counter, header span and late edges, offsets off
+                  _time_clear,          the matrix, the port schedule's worst case, a map
+                  _bc_reset, _wrap,     of crossing N + 16 written in crossing N,
+                  _reset, _random_s1    retirement at decision and at N - 97, time clears,
+                  to _s3                bunch-crossing resets, BCID wrap; window maps and
+                                        counter pulses compared in every cycle
+   tb_tt_issue    tt_issue_random_s1,   time base, hold and restart, bundle capture, issue
+                  _s2, _full, _resets   checks with busy, dead time and forces, trigger ID,
+                                        a full record FIFO, resets and bunch-crossing
+                                        resets in every cycle
+   tb_tt_regfile  tt_regfile_random_s1, every register and field, refused values, counter
+                  _busy, _resets        steps and clears against reads in every cycle,
+                                        STATUS, resets in mid-access
+   ============== ===================== ===================================================
