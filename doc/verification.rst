@@ -1500,10 +1500,13 @@ below.
                   to _s3                bunch-crossing resets, BCID wrap; window maps and
                                         counter pulses compared in every cycle
    tb_tt_issue    tt_issue_random_s1,   time base, hold and restart, bundle capture, issue
-                  _s2, _full, _resets   checks with busy, dead time and forces, trigger ID,
-                                        a full record FIFO, resets and bunch-crossing
-                                        resets in every cycle
-   tb_tt_regfile  tt_regfile_random_s1, every register and field, refused values, counter
-                  _busy, _resets        steps and clears against reads in every cycle,
-                                        STATUS, resets in mid-access
+                  _s2, _full, _resets   checks with random results, busy, dead time and
+                                        forces, trigger ID, random resets; a full record
+                                        FIFO behind a slow record port; frequent
+                                        bunch-crossing resets and forces
+   tb_tt_regfile  tt_regfile_random_s1, reset values, every field and refused value,
+                  _busy, _resets        random accesses against counter steps and clears,
+                                        STATUS; counter events in 99% of cycles; accesses
+                                        that begin in reset or in the first cycle after
+                                        it
    ============== ===================== ===================================================
