@@ -385,9 +385,15 @@ module dmp_ic_hist
   a_pop_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_pop));
 
+  // A read can wait on booked words for as long as they arrive, so only its
+  // answer after the port is checked here. The datasheet bound is checked at
+  // the top, in access cycles without a calibration.
   a_apb_answered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_apb_valid && o_apb_ready) |-> ##[1:1000] o_apb_rd_valid);
+    apb_issue |-> ##2 (o_apb_rd_valid && !apb_busy_r));
+
+  a_apb_zero_answered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) apb_zero |=> o_apb_rd_valid);
 
   a_words_fit :
   assert property (@(posedge i_clk) WORDS <= DEPTH);
