@@ -58,6 +58,7 @@ class Test:
     plusargs: list
     xfail: bool  # known to fail
     record_only: bool  # run in the simulator of record only
+    missed: frozenset = frozenset()  # targets known to be missed, the only failure allowed
 
     def plusarg(self, name, default):
         return next((int(arg.split("=", 1)[1]) for arg in self.plusargs if arg.startswith(f"+{name}=")), default)
@@ -79,9 +80,12 @@ def read_list(path):
     tests = []
     for number, line in enumerate(open(path, encoding="utf-8"), 1):
         words = shlex.split(line, comments=True)
-        markers = set()
-        while words and words[-1] in ("xfail", "record"):
-            markers.add(words.pop())
+        markers, missed = set(), frozenset()
+        while words and (words[-1] in ("xfail", "record") or words[-1].startswith("xfail=")):
+            marker = words.pop()
+            if marker.startswith("xfail="):
+                marker, missed = "xfail", frozenset(marker[6:].split(","))
+            markers.add(marker)
         if not words and not markers:
             continue
         problem = ("expected name, top, build, file list and plusargs" if len(words) < 4
@@ -91,7 +95,7 @@ def read_list(path):
                    or (f"test {words[0]} is listed twice" if words[0] in {test.name for test in tests} else None))
         if problem:
             sys.exit(f"{path}:{number}: {problem}")
-        tests.append(Test(*words[:4], words[4:], "xfail" in markers, "record" in markers))
+        tests.append(Test(*words[:4], words[4:], "xfail" in markers, "record" in markers, missed))
     return tests or sys.exit(f"{path}: no tests")
 
 # -----------------------------------------------------------------------------
@@ -115,6 +119,17 @@ def run(command, log_path, timeout):
         except OSError as error:
             log.write(f"cannot start: {error}\n")
             return -1
+
+def known_miss(text, missed, error_line):
+    """True where a run failed only by missing targets of the set missed."""
+    misses = re.findall(r"^TARGET (\S+) .* miss\s*$", text, re.MULTILINE)
+    count = re.compile(r"^FATAL: \S+: (\d+) errors\s*$")
+    for match in error_line.finditer(text):
+        line = text[match.start():].splitlines()[0]
+        counted = count.match(line)
+        if line.strip() != "TEST FAILED" and not (counted and int(counted.group(1)) == len(misses)):
+            return False
+    return bool(misses) and set(misses) <= missed
 
 def judge(status, text, timeout, error_line):
     """Reason and cause of a failed run, or None for a pass."""
@@ -234,13 +249,19 @@ def run_one(test, simulator, args, builds):
             status = run(command + test.plusargs, log_path, args.timeout)
     text = open(log_path, encoding="utf-8", errors="replace").read()
     failure = failure or judge(status, text, args.timeout, GL_ERROR_LINE if simulator == "gatelevel" else ERROR_LINE)
+    problems = []
     if simulator == "gatelevel" and (not failure or failure[1] not in ("timeout", "crash")):
         problems = gl_judge(test, text, notes)
         if problems and not failure:
             failure = ("; ".join(problems), "fail")
         elif problems:
             notes += problems
-    verdict = ("XPASS" if not failure else "XFAIL") if test.xfail else ("PASS" if not failure else "FAIL")
+    if failure and test.missed and (failure[1] != "fail" or problems or
+            not known_miss(text, test.missed, GL_ERROR_LINE if simulator == "gatelevel" else ERROR_LINE)):
+        failure, verdict = (f"failed beyond the known miss of {', '.join(sorted(test.missed))}: {failure[0]}",
+                            failure[1]), "FAIL"
+    else:
+        verdict = ("XPASS" if not failure else "XFAIL") if test.xfail else ("PASS" if not failure else "FAIL")
     reason, cause = failure or ("", "pass")
     return test, simulator, verdict, time.monotonic() - start, reason, log_path, cause, "; ".join(notes)
 
