@@ -65,8 +65,8 @@ The findings of the first review and their covering tests are listed below.
    * - R8
      - high
      - The timing target compared against the sampled arrival and was met by definition.
-     - Records are checked exactly against the jittered edges, and the target uses a jitter-free truth on the continuous timeline.
-     - target_stream_large (10^6 words, fine time within one bin and BCID error rate reported)
+     - Records are checked exactly against the jittered edges, and both timing figures use the jitter-free truth on the continuous timeline. A record under another crossing than its truth bin is a BCID error, whatever its fine time, and a word without a record counts against both figures.
+     - target_stream_large, _s2 and _s3 (10^6 words each, both figures reported). They fail on the BCID error rate, which is in the known-issues list of the README.
    * - R9
      - high
      - An analog scan with 150 groups per sector per pulse filled the rings from pulse 54.

@@ -293,10 +293,10 @@ overflow counts. The timing figures follow the jitter-free truth of the
 matrix model. Each word is paired with the record of the same sector, group,
 pattern and flag whose timestamp (crossing start cycle x 16 + fine time) is
 nearest its truth bin. Fine time is within one bin when the two differ by at
-most one bin, and a BCID error is a record more than one bin off whose
-crossing differs from the crossing of the truth bin. A word without a record
-counts against both. The triggered figure is the number of timeout headers
-plus scoreboard errors, so a lost matched record also shows there.
+most one bin. A BCID error is a record whose crossing differs from the
+crossing of its truth bin, whatever its fine time. A word without a record
+counts against both figures. The triggered figure is the number of timeout
+headers plus scoreboard errors, so a lost matched record also shows there.
 
 The results in the simulator of record are given below, for seeds 1, 2 and
 3 of the stream run and seed 1 of the triggered run.

@@ -6,8 +6,9 @@
 // Timing target
 // -----------------------------------------------------------------------------
 // Each word sent is matched to the record of the same sector, group, pattern
-// and flag nearest its jitter-free reference bin. A word without a record
-// counts as outside one bin.
+// and flag nearest its jitter-free reference bin. A record under another
+// crossing than its truth bin is a BCID error, whatever its fine time. A word
+// without a record counts as outside one bin and as a BCID error.
 class dmp_timing_target;
   longint words;
   longint within_one;
@@ -56,10 +57,7 @@ class dmp_timing_target;
       used_by_key[key][best] = 1'b1;
 
       difference = t.tb_bin - truth_by_key[key][best];
-      if (difference >= -1 && difference <= 1) begin
-        within_one++;
-        continue;
-      end
+      if (difference >= -1 && difference <= 1) within_one++;
       e           = env.model.epochs[t.epoch];
       truth_cycle = (truth_by_key[key][best] >>> 4) - e.release_cycle;
       truth_xing  = e.xing_of(truth_cycle);
@@ -68,6 +66,7 @@ class dmp_timing_target;
     unmatched = words;
     foreach (used_by_key[key])
       for (int k = 0; k < used_by_key[key].size(); k++) if (used_by_key[key][k]) unmatched--;
+    bcid_errors += unmatched;
   endfunction
 
   function int word_key(int sector, int unsigned group, int unsigned pattern, bit flag);
@@ -850,7 +849,7 @@ class dmp_trig_tests;
       timing.compute(env);
       share = (timing.words > 0) ? 100.0 * timing.within_one / timing.words : 0.0;
       rate  = (timing.words > 0) ? real'(timing.bcid_errors) / timing.words : 1.0;
-      $display("test: timing over %0d words, %0d within one bin, %0d BCID errors, %0d without a record",
+      $display("test: timing over %0d words, %0d within one bin, %0d BCID errors (%0d of them without a record)",
                timing.words, timing.within_one, timing.bcid_errors, timing.unmatched);
       $display("TARGET fine_time_within_one_bin %0.3f%% %s", share, (share >= 99.5) ? "pass" : "miss");
       $display("TARGET bcid_error_rate %0.2e %s", rate, (rate <= 1.0e-4) ? "pass" : "miss");
