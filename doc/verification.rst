@@ -298,8 +298,8 @@ crossing of its truth bin, whatever its fine time. A word without a record
 counts against both figures. The triggered figure is the number of timeout
 headers plus scoreboard errors, so a lost matched record also shows there.
 
-The results in the simulator of record are given below, for seeds 1, 2 and
-3 of the stream run and seed 1 of the triggered run.
+The results of ``make test`` in the simulator of record are given below, for
+seeds 1, 2 and 3 of the stream run and seed 1 of the triggered run.
 
 .. table:: Measured targets
 
@@ -308,15 +308,18 @@ The results in the simulator of record are given below, for seeds 1, 2 and
    ======================== ========= ========= ========= =========
    stream_words_lost        0         0         0         0
    fine_time_within_one_bin 99.5%     99.510%   99.526%   99.511%
-   bcid_error_rate          1e-4      4.7e-5    4.9e-5    5.4e-5
+   bcid_error_rate          1e-4      1.86e-3   1.89e-3   1.99e-3
    trig_matched_lost        0         0
    ======================== ========= ========= ========= =========
 
 The stream runs carried 1,000,522, 1,000,282 and 1,000,357 words, and the
-triggered run 2,006 triggers. The share of words more than one bin off is
-close to the limit (0.49% against 0.5%), and one standard error of the
-share over 10^6 words is about 0.007%, so seeds 1 and 3 pass by less than two
-standard errors.
+triggered run 2,006 triggers. The BCID error rate misses its target on every
+seed, so the three stream runs fail. Their BCID errors are records under
+another crossing than their truth (1,865, 1,894 and 1,987), and no word was
+without a record. The share of words more than one bin off is close to the
+limit (0.49% against 0.5%), and one standard error of the share over 10^6
+words is about 0.007%, so seeds 1 and 3 meet the fine-time target by less
+than two standard errors.
 
 4. Cover Points
 ===============
