@@ -539,18 +539,18 @@ unacknowledged. The sender handles return words as listed below.
    a bad CRC, or ``i_ret_error``
    no release for REPLAY_TIMEOUT cycles while    sending rewinds to the oldest unacknowledged
    frames are unacknowledged                     frame, counted as a timeout
-   REPLAY_LIMIT rewinds in a row without a       STATUS.LINK_FAIL is set; retry goes on
-   release
+   REPLAY_LIMIT rewinds in a row without a       STATUS.LINK_FAIL is set, and set again by every
+   release                                       further rewind without a release; retry goes on
    ============================================= =================================================
 
-A frame is unacknowledged from the cycle in which the sender starts to read
-it for the first time until it is released. An ACK may release the frame
-being sent, or frames behind the send pointer during a replay. The frame on
-the wire then finishes, and sending goes on with the oldest frame still
-unacknowledged. The replay timer runs while frames are unacknowledged and
-restarts at every release and every rewind. A timeout, and a NAK that
-releases no frame, count as rewinds toward REPLAY_LIMIT, and any release
-clears the count.
+A frame is unacknowledged from the cycle after the one in which the sender
+starts to read it for the first time until it is released. An ACK may
+release the frame being sent, or frames behind the send pointer during a
+replay. The frame on the wire then finishes, and sending goes on with the
+oldest frame still unacknowledged. The replay timer runs while frames are
+unacknowledged and restarts at every release and every rewind. A timeout,
+and a NAK that releases no frame, count as rewinds toward REPLAY_LIMIT, and
+any release clears the count.
 
 The link is rated for a round trip of up to 1,000 cycles. REPLAY_TIMEOUT
 must exceed the longest time between releases on a working link, which is
@@ -570,9 +570,9 @@ pending ACK at a RESTART frame, so a delayed ACK always arrives ahead of the
 acknowledgement and is ignored. Every return word in the quiet time is
 ignored and counted, a RESTART acknowledgement included. The sender then
 sends a RESTART frame (SEQ 0, no payload) and sends it again every
-REPLAY_TIMEOUT cycles until a RESTART acknowledgement arrives. Every other
-return word meanwhile is ignored and counted. Data frames follow from SEQ 1
-and never carry RESTART.
+REPLAY_TIMEOUT + 2 cycles, later while the uplink holds its words, until a
+RESTART acknowledgement arrives. Every other return word meanwhile is
+ignored and counted. Data frames follow from SEQ 1 and never carry RESTART.
 
 A frame slot is written only after its previous frame is released and the
 sender has read that frame's last row. The header of a frame is kept in
@@ -799,8 +799,9 @@ on the uplink when no earlier word waits at the output, and earlier while
 ``i_ready`` holds such words, so FRAMES and REPLAYS are not tied to a cycle
 at the port. A timeout rewind comes in the REPLAY_TIMEOUT-th cycle of a run
 of cycles with frames unacknowledged. A return word at the return port in
-cycle *c* that releases or rewinds starts a new run in cycle *c* + 2, and a
-timeout starts one in the cycle after it.
+cycle *c* that releases or rewinds starts a new run in cycle *c* + 2, a
+timeout starts one in the cycle after it, and a RESTART repeat in the cycle
+after the second word of its frame is passed on.
 
 .. table:: Chip counters, CHIP_COUNT[c][f]
 
@@ -943,7 +944,9 @@ outcome is as follows.
    starts
    WINDOW write answered in the cycle a fragment the fragment uses the old value
    opens
-   counter step and counter clear                cleared, then the step of that cycle counted
+   counter step and counter clear                an event held from the answering cycle is
+                                                 cleared, and one held from the cycle after it
+                                                 counts
    STATUS.LINK_FAIL set and cleared              set
    receiver write and merge read of one chip     the receiver writes, the read waits
    buffer
