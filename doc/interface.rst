@@ -226,10 +226,10 @@ with the same pattern 8 bins apart, which would otherwise read as a clean
 group 0x01F.
 
 A data edge with no reference edge within MERGE_DIST bins (``|D - R| <=
-MERGE_DIST``) is an orphan. The first orphan opens a group that covers
-MERGE_DIST bins from it, and later orphans inside the group join it. Each
-group steps the lost-word count once. Under a stuck reference line every
-word sent is therefore counted as lost.
+MERGE_DIST``) is an orphan. The first orphan opens a group, and later
+orphans at most MERGE_DIST bins after it join it. Each group steps the
+lost-word count once. Under a stuck reference line every word sent is
+therefore counted as lost.
 
 A lower reference offset in a new crossing can move that crossing's start
 ahead of the last words of the crossing before it. A word whose deskewed
@@ -238,11 +238,11 @@ first bin plus the reference offset in force there) is late. It is dropped
 and counted as a lost word, so every record that leaves is filed under the
 crossing of its reference edge.
 
-The parity count steps once per record sent with parity set, and the merged
-count once per record sent with merged set. Records leave the assembler in deskewed
-time order, each held MERGE_DIST bins at least, and the crossing-start
-marker travels through the same hold, so a record is always written under
-the crossing of its reference edge.
+The parity and merged counts step once per record that leaves the assembler
+with that bit set, whether it is then stored, dropped or sent. Records leave
+the assembler in deskewed time order, each held MERGE_DIST bins at least,
+and the crossing-start marker travels through the same hold, so a record is
+always written under the crossing of its reference edge.
 
 6. Latency Buffer
 =================
@@ -313,7 +313,8 @@ or idle word.
    7:3     reserved   0
    2       DROP       records were dropped unsent since the previous header
    1       TRIG_LOST  a trigger was lost on a full queue since the previous header
-   0       OVERFLOW   this crossing lost records to a full ring
+   0       OVERFLOW   this crossing lost records to a full ring, 0 in a
+                      type-3 header
    ======= ========== ================================================
 
 An idle word is all zero with ``o_ctrl`` high.
@@ -424,14 +425,16 @@ CAL_EMPTY in cycle *W + 1*. It then runs these steps:
    391 in the small build). CAL_HIST reads 0 from cycle *W + 1*.
 2. PULSES pulses are fired with the INJ_CFG values taken at the START, the
    first rising in cycle *P1 = W + 1 + HIST_WORDS* and pulse *k* in
-   *P1 + k PERIOD*. INJ_STAT shows this train like any other.
+   *P1 + k PERIOD*. INJ_STAT shows this train as one started by a write
+   completing in cycle *P1 - 1*.
 3. Reference edges sampled from cycle *P1* to cycle *PL + PERIOD - 16*, with
    *PL* the first cycle of the last pulse, are booked or skipped. The words
    must reach the samplers within that span.
 4. Once the increments of the last booked word are written, the offset pass
    computes a result for every data line of every sector, reading each line's
    17 histogram words once. CAL_RANGE, CAL_EMPTY and their CAL_STAT bits are
-   reported with and without MANUAL.
+   reported with and without MANUAL. Before DONE they may show part of the
+   result.
 5. Without MANUAL the results are loaded into CAL_OFS in the first cycle of a
    crossing (cycle in crossing 0) after the pass. BUSY falls and DONE rises in
    the cycle after the load, or after the pass with MANUAL set. The pass time
@@ -498,9 +501,9 @@ Reset clears the histograms like a START.
 10. Register Map
 ================
 
-Registers are 32 bits wide at byte addresses. Unlisted addresses and
-sector-indexed registers beyond the build's sectors answer with
-``o_pslverr``.
+Registers are 32 bits wide at byte addresses. Unlisted addresses, addresses
+that are not a multiple of 4, and sector-indexed registers beyond the
+build's sectors answer with ``o_pslverr``.
 
 .. table:: Register map
 
@@ -538,7 +541,8 @@ The fields are listed below. Bits not listed read 0 and ignore writes.
    BUILD         7:4     SECTORS      number of sectors
    BUILD         15:8    OUT_WIDTH    output width in bits
    BUILD         31:16   RING_DEPTH   ring entries per sector
-   MODE          1:0     MODE         0 off, 1 stream, 2 triggered; 3 is refused
+   MODE          1:0     MODE         0 off, 1 stream, 2 triggered; 3 is refused.
+                                      Reads the value last written, also while PENDING
    MODE          8       PENDING      RO, a mode change is pending
    BC_RST        any     n/a          a write resets the bunch-crossing counter, reads 0
    TRG_CFG       9:0     LATENCY      1 to maximum latency; others refused
@@ -591,7 +595,8 @@ inputs and the sample vectors are ignored. Reset clears every register to
 its reset value, the counters to 0, the rings, indexes, queues and FIFOs, and
 starts crossing 0 in the first cycle after reset. A reset between the two
 beats of a small-build word discards the word, and the first beat after
-reset is marked by ``o_first``.
+reset is marked by ``o_first``. Outputs are undefined before the first
+reset.
 
 12. Errors
 ==========
@@ -605,7 +610,7 @@ Each error case and its outcome is listed below.
    ============================================= ======================== ============== ============
    pulse shorter than MIN_WIDTH                  edge ignored             none           none
    two edges of one line within a cycle          earlier kept             merged, once   record error
-   two reference edges within MERGE_DIST         both words kept          merged         record error
+   two reference edges closer than MERGE_DIST    both words kept          merged         record error
    data edge outside the window near a reference word kept                merged         record error
    collected edge beyond SPREAD                  word kept                merged         record error
    data edges with no reference                  none                     lost word      none
