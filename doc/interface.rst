@@ -586,6 +586,38 @@ edges and 65 later ones. Line 0, lines above 23 and bins above 65 are
 unmapped. START and STOP read 0, and COUNT, MANUAL and PULSES read the value
 last written, whether or not the START was acted on.
 
+A read returns the value held in the second cycle of its access phase, a
+CAL_HIST read excepted (section 9.5). A count holds its event from the cycle
+listed below, counted from the event at the ports in cycle *c*. For an edge,
+*c* is the cycle in which its sample vector is at ``i_samp_p`` and
+``i_samp_n``, and *k* is (*b* + *o*) div 16, from 0 to 4, with *b* the bin of
+the edge in that cycle and *o* the offset in force for its line.
+
+.. table:: Cycle from which a count holds its event
+
+   ============================================ ============== ==================
+   Event, in cycle *c*                          Count          Held from
+   ============================================ ============== ==================
+   sample vector of the (STUCK_LIMIT + 1)-th    stuck-line     *c* + 5
+   consecutive high cycle of a line
+   reference edge of a record that leaves the   merged, parity *c* + 14 + *k*
+   assembler
+   reference edge of a late word                lost-word      *c* + 14 + *k*
+   reference edge of a record dropped on a full overflow       *c* + 16 + *k*
+   ring
+   first orphan of a group                      lost-word      *c* + 18 + *k*
+   trigger at ``i_trig`` lost on a full queue   late-trigger   *c* + 6
+   type-3 header first at ``o_data``            late-trigger   *c* at the latest
+   reference edge of step 3 of section 9.2      SKIPS          *c* + 12
+   skipped for a neighbour or the multi flag
+   reference edge of step 3 that finds its      SKIPS          *c* + 13
+   sector's two places taken
+   ============================================ ============== ==================
+
+A type-3 header can wait behind the output after its late trigger is
+counted, so that row is a bound. Records dropped at an eviction and triggers
+discarded at a mode change are not counted in a cycle tied to the ports.
+
 11. Reset
 =========
 
