@@ -288,10 +288,13 @@ cycle. The walk picks each piece by priority over the stored vectors, so the
 cost of a load is one cycle per entry, and in steady state there is no idle
 cycle between pieces or between loads.
 
-With back-to-back crossings of Poisson size (mean 8 records), one header each
-and the output ready low on 10% of cycles, the input took 471.0 M words/s
-(0.9813 words per cycle) against the 360 M words/s of the EOC's rated stream,
-measured by ``make test`` (cf_target_drain).
+With back-to-back crossings of Poisson size (mean 8 records), one header
+each, particles of one to four pixels (single pixels 25%, pairs 35%, lines
+of three or L shapes 20%, squares of four 20%) at uniform places, as the
+testbench's traffic model draws them, and the output ready low on 10% of
+cycles, the input took 471.0 M words/s (0.9813 words per cycle) against the
+360 M words/s of the EOC's rated stream, measured by ``make test``
+(cf_target_drain).
 
 6.2 Header queue
 ----------------
