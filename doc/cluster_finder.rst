@@ -417,6 +417,8 @@ The fields are listed below. Bits not listed read 0 and ignore writes.
 
 *f* of COUNT runs from 0 to 8 (section 7). COUNT[9] and above are unmapped.
 After every input word has left, and with no word offered, STATUS reads 0.
+While words are in flight the values of its fields are not tied to a cycle
+at the ports.
 
 9. Reset
 ========
