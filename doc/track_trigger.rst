@@ -422,11 +422,12 @@ TRIG_DELAY + 1 reads a window that starts at *X*.
 
 The dead time is kept as a counter of crossings, never as a BCID difference,
 because BCIDs repeat every 4,096 crossings. An issued trigger loads the
-counter with DEADTIME. In every cycle 11, after the checks, a counter that is
-not 0 steps down by one. With TRIG_DELAY unchanged a candidate of crossing *X*
-is therefore suppressed when *X* minus the crossing of the last issued
-trigger is between 1 and DEADTIME. DEADTIME 0 turns the dead time off. A
-bunch-crossing reset and reset clear the counter.
+counter with DEADTIME. In every cycle 11, after the checks, a counter that
+is not 0 and was not loaded in that check steps down by one. With TRIG_DELAY
+unchanged a candidate of crossing *X* is therefore suppressed when *X* minus
+the crossing of the last issued trigger is between 1 and DEADTIME. DEADTIME
+0 turns the dead time off. A bunch-crossing reset and reset clear the
+counter.
 
 With WINDOW 2, a track whose hits all lie in crossing *Y* makes the decisions
 of *Y* - 1 and *Y* positive. A DEADTIME of at least 1 then issues only the
