@@ -98,6 +98,9 @@ module dmp_event_builder
   localparam int JOB_COUNT_W = $clog2(JOB_DEPTH + 1);
   localparam int EMIT_COUNT_W = $clog2(EMIT_DEPTH + 1);
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int TRIG_INFLIGHT = 1 + JOB_DEPTH + EMIT_DEPTH;
+
+  typedef logic [$clog2(TRIG_INFLIGHT + 1)-1:0] trig_count_t;
 
   // ---------------------------------------------------------------------------
   // Sector inputs padded to the full sector count
@@ -131,29 +134,32 @@ module dmp_event_builder
   // ---------------------------------------------------------------------------
   // Crossing walk
   // ---------------------------------------------------------------------------
-  xing_t     walk_r;
-  xing_t     walk_nxt;
-  logic      walk_closed;
-  logic      walk_stream;
-  logic      walk_triggered;
-  logic      port_ready;
-  logic      stream_issue;
-  logic      issue;
-  logic      walk_step;
-  logic      job_push;
-  job_t      job_in;
-  logic      job_full;
+  xing_t       walk_r;
+  xing_t       walk_nxt;
+  logic        walk_closed;
+  logic        walk_stream;
+  logic        walk_triggered;
+  logic        port_ready;
+  logic        stream_issue;
+  logic        issue;
+  logic        walk_step;
+  logic        job_push;
+  job_t        job_in;
+  logic        job_full;
 
-  logic      trig_busy_r;
-  trig_job_t trig_r;
-  xing_t     trig_xing_r;
-  win_idx_t  trig_idx_r;
-  logic      trig_issue;
-  logic      trig_timeout_push;
-  logic      trig_step;
-  logic      trig_last;
-  logic      trig_end;
-  logic      job_accept;
+  logic        trig_busy_r;
+  trig_count_t trig_count_r;
+  trig_count_t trig_count_nxt;
+  logic        trig_idle_r;
+  trig_job_t   trig_r;
+  xing_t       trig_xing_r;
+  win_idx_t    trig_idx_r;
+  logic        trig_issue;
+  logic        trig_timeout_push;
+  logic        trig_step;
+  logic        trig_last;
+  logic        trig_end;
+  logic        job_accept;
 
   always_comb begin
     walk_closed = 1'b1;
@@ -166,10 +172,11 @@ module dmp_event_builder
   assign walk_triggered = (mode_of(i_mode, walk_r.seq) == MODE_TRIGGERED);
 
   // Requests go to every sector and the crossing table in one cycle, so the
-  // replies of all of them stay in job order. A trigger already taken
-  // finishes before the walk streams again after a mode change.
+  // replies of all of them stay in job order. After a change to stream mode
+  // the walk requests nothing until every trigger already taken has been
+  // sent, because a stream request frees the triggered crossings it skips.
   assign port_ready     = (&i_rq_ready) && i_xtab_rd_ready && !job_full;
-  assign stream_issue   = walk_closed && walk_stream && !trig_busy_r && port_ready;
+  assign stream_issue   = walk_closed && walk_stream && trig_idle_r && port_ready;
   assign issue          = stream_issue || trig_issue;
   assign walk_step      = stream_issue || (walk_closed && !walk_stream);
   assign walk_nxt       = walk_step ? xing_next(BUILD, build_index_depth(BUILD), walk_r) : walk_r;
@@ -206,6 +213,23 @@ module dmp_event_builder
       trig_busy_r <= 1'b0;
     end else if (trig_step) begin
       trig_idx_r <= trig_idx_r + win_idx_t'(1);
+    end
+  end
+
+  // triggers taken and not yet sent
+  always_comb begin
+    trig_count_nxt = trig_count_r;
+    if (job_accept && !o_job_done) trig_count_nxt = trig_count_r + trig_count_t'(1);
+    if (!job_accept && o_job_done) trig_count_nxt = trig_count_r - trig_count_t'(1);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      trig_count_r <= '0;
+      trig_idle_r  <= 1'b1;
+    end else begin
+      trig_count_r <= trig_count_nxt;
+      trig_idle_r  <= (trig_count_nxt == '0);
     end
   end
 
@@ -713,6 +737,15 @@ module dmp_event_builder
     if (!i_rst_n) trig_inflight_r <= 0;
     else trig_inflight_r <= trig_inflight_r + int'(job_accept) - int'(o_job_done);
   end
+
+  a_trigger_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (int'(trig_count_r) == trig_inflight_r) && (trig_idle_r == (trig_inflight_r == 0)));
+
+  // no stream request while a trigger taken before it is still being sent
+  a_stream_after_triggers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    stream_issue |-> ((trig_inflight_r == 0) && !trig_busy_r));
 
   a_trigger_in_mode :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) job_accept |-> walk_triggered);
