@@ -99,6 +99,16 @@ module dmp_event_builder
   localparam int EMIT_COUNT_W = $clog2(EMIT_DEPTH + 1);
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int TRIG_INFLIGHT = 1 + JOB_DEPTH + EMIT_DEPTH;
+  localparam int JOB_PTR_W = $clog2(JOB_DEPTH);
+  localparam int EMIT_PTR_W = $clog2(EMIT_DEPTH);
+  localparam int WALK_SLACK = 16;
+
+  // the far bits stand for eviction only well past the index depth
+  if ((2 ** JOB_PTR_W != JOB_DEPTH) || (2 ** EMIT_PTR_W != EMIT_DEPTH) || (build_index_depth(
+          BUILD
+      ) + WALK_SLACK >= 2 ** (FAR_SHIFT - 1))) begin : g_size_error
+    $error("dmp_event_builder: queue depths or index depth do not fit the far bits");
+  end
 
   typedef logic [$clog2(TRIG_INFLIGHT + 1)-1:0] trig_count_t;
 
@@ -147,6 +157,9 @@ module dmp_event_builder
   job_t        job_in;
   logic        job_full;
 
+  logic        walk_gone_r;
+  logic        walk_gone_now;
+  logic        walk_gone_after;
   logic        trig_busy_r;
   trig_count_t trig_count_r;
   trig_count_t trig_count_nxt;
@@ -156,6 +169,8 @@ module dmp_event_builder
   win_idx_t    trig_idx_r;
   logic        trig_issue;
   logic        trig_timeout_push;
+  logic        trig_far_r;
+  logic        trig_far_push;
   logic        trig_step;
   logic        trig_last;
   logic        trig_end;
@@ -168,6 +183,21 @@ module dmp_event_builder
     end
   end
 
+  // A stream crossing already evicted in every sector is passed without a
+  // request, so that the walk never falls further behind the live crossings
+  // than the index depth, however long the output stalls. The check is made
+  // a cycle ahead for the crossing that the walk holds next.
+  always_comb begin
+    walk_gone_now   = 1'b1;
+    walk_gone_after = 1'b1;
+    for (int s = 0; s < NUM_SECTORS; s++) begin
+      seq_t lead;
+      lead = walk_r.seq - i_live[s];
+      if (!lead[SEQ_W-1]) walk_gone_now = 1'b0;
+      if (!lead[SEQ_W-1] || (lead == '1)) walk_gone_after = 1'b0;
+    end
+  end
+
   assign walk_stream    = (mode_of(i_mode, walk_r.seq) == MODE_STREAM);
   assign walk_triggered = (mode_of(i_mode, walk_r.seq) == MODE_TRIGGERED);
 
@@ -176,16 +206,18 @@ module dmp_event_builder
   // the walk requests nothing until every trigger already taken has been
   // sent, because a stream request frees the triggered crossings it skips.
   assign port_ready     = (&i_rq_ready) && i_xtab_rd_ready && !job_full;
-  assign stream_issue   = walk_closed && walk_stream && trig_idle_r && port_ready;
+  assign stream_issue   = walk_closed && walk_stream && !walk_gone_r && trig_idle_r && port_ready;
   assign issue          = stream_issue || trig_issue;
-  assign walk_step      = stream_issue || (walk_closed && !walk_stream);
+  assign walk_step      = stream_issue || (walk_closed && (!walk_stream || walk_gone_r));
   assign walk_nxt       = walk_step ? xing_next(BUILD, build_index_depth(BUILD), walk_r) : walk_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      walk_r <= '0;
+      walk_r      <= '0;
+      walk_gone_r <= 1'b0;
     end else begin
-      walk_r <= walk_nxt;
+      walk_r      <= walk_nxt;
+      walk_gone_r <= walk_step ? walk_gone_after : walk_gone_now;
     end
   end
 
@@ -194,9 +226,12 @@ module dmp_event_builder
   // ---------------------------------------------------------------------------
   // Triggers are taken only while the walk is in a triggered crossing, so
   // their output follows every stream crossing before the mode boundary.
-  assign trig_issue        = trig_busy_r && !trig_r.timeout && port_ready;
+  // A window crossing held here far behind the live crossing is evicted, and
+  // is pushed without a request so that the buffer never compares it.
+  assign trig_issue        = trig_busy_r && !trig_r.timeout && !trig_far_r && port_ready;
   assign trig_timeout_push = trig_busy_r && trig_r.timeout && !job_full;
-  assign trig_step         = trig_issue || trig_timeout_push;
+  assign trig_far_push     = trig_busy_r && !trig_r.timeout && trig_far_r && !job_full;
+  assign trig_step         = trig_issue || trig_timeout_push || trig_far_push;
   assign trig_last         = trig_r.timeout || (trig_idx_r == trig_r.last_idx);
   assign trig_end          = trig_step && trig_last;
   assign o_job_ready       = walk_triggered && (!trig_busy_r || trig_end);
@@ -234,6 +269,14 @@ module dmp_event_builder
   end
 
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n || job_accept) begin
+      trig_far_r <= 1'b0;
+    end else if (seq_far(far_tag(trig_xing_r.seq), i_live[0])) begin
+      trig_far_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (job_accept) begin
       trig_r      <= i_job;
       trig_xing_r <= i_job.first;
@@ -258,11 +301,11 @@ module dmp_event_builder
       job_in.hdr.trig_id = trig_r.id;
       job_in.hdr.win_idx = trig_r.timeout ? '0 : trig_idx_r;
       job_in.trig_bcid   = trig_r.bcid;
-      job_in.bcid_lookup = !trig_r.timeout;
+      job_in.bcid_lookup = !trig_r.timeout && !trig_far_r;
       job_in.hdr_always  = 1'b1;
       job_in.window      = !trig_r.timeout;
       job_in.trig_end    = trig_last;
-      job_in.sectors     = trig_r.timeout ? '0 : sectors_built;
+      job_in.sectors     = (trig_r.timeout || trig_far_r) ? '0 : sectors_built;
     end else begin
       job_in.xing        = walk_r;
       job_in.hdr.kind    = HDR_XING;
@@ -272,7 +315,7 @@ module dmp_event_builder
     end
   end
 
-  assign job_push = issue || trig_timeout_push;
+  assign job_push = issue || trig_timeout_push || trig_far_push;
 
   // ---------------------------------------------------------------------------
   // Job and BCID queues
@@ -322,23 +365,35 @@ module dmp_event_builder
       .o_count(bcid_count)
   );
 
+  // far bits of queued and gathered jobs
+  logic     [ JOB_DEPTH-1:0] job_far_r;
+  far_tag_t [ JOB_DEPTH-1:0] job_tag_r;
+  logic     [ JOB_PTR_W-1:0] job_wr_r;
+  logic     [ JOB_PTR_W-1:0] job_rd_r;
+  logic                      job_far;
+  logic     [EMIT_DEPTH-1:0] emit_far_r;
+  far_tag_t [EMIT_DEPTH-1:0] emit_tag_r;
+  logic     [EMIT_PTR_W-1:0] emit_wr_r;
+  logic     [EMIT_PTR_W-1:0] emit_rd_r;
+  logic                      emit_far;
+
   // ---------------------------------------------------------------------------
   // Descriptor gather
   // ---------------------------------------------------------------------------
-  logic  desc_ready;
-  logic  bcid_ready;
-  logic  gather;
-  logic  any_overflow;
-  logic  any_evicted;
-  logic  abort;
-  logic  send_header;
-  emit_t emit_in;
-  logic  emit_push;
-  logic  emit_full;
-  logic  drop_r;
-  logic  trig_lost_r;
-  logic  abort_r;
-  logic  late_r;
+  logic                      desc_ready;
+  logic                      bcid_ready;
+  logic                      gather;
+  logic                      any_overflow;
+  logic                      any_evicted;
+  logic                      abort;
+  logic                      send_header;
+  emit_t                     emit_in;
+  logic                      emit_push;
+  logic                      emit_full;
+  logic                      drop_r;
+  logic                      trig_lost_r;
+  logic                      abort_r;
+  logic                      late_r;
 
   always_comb begin
     desc_ready   = 1'b1;
@@ -359,7 +414,7 @@ module dmp_event_builder
     end
 
     send_header                 = job_head.hdr_always || any_overflow || (emit_in.nonempty != '0);
-    abort                       = job_head.window && (abort_r || any_evicted);
+    abort                       = job_head.window && (abort_r || any_evicted || job_far);
 
     emit_in.xing                = job_head.xing;
     emit_in.hdr                 = job_head.hdr;
@@ -453,6 +508,50 @@ module dmp_event_builder
 
   assign emit_head = emit_t'(emit_head_bits);
 
+  // ---------------------------------------------------------------------------
+  // Far bits of queued jobs
+  // ---------------------------------------------------------------------------
+  // Jobs and gathered jobs can wait behind the output for any number of
+  // crossings. Each keeps the far bit of its crossing beside its queue, with
+  // the top sequence bits it is checked on. A job pushed without a request
+  // for a far window crossing starts with the bit set.
+  assign job_far   = job_far_r[job_rd_r];
+  assign emit_far  = emit_far_r[emit_rd_r];
+
+  // payload, not reset
+  always_ff @(posedge i_clk) begin
+    if (job_push) job_tag_r[job_wr_r] <= far_tag(job_in.xing.seq);
+    if (emit_push) emit_tag_r[emit_wr_r] <= far_tag(emit_in.xing.seq);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      job_far_r  <= '0;
+      job_wr_r   <= '0;
+      job_rd_r   <= '0;
+      emit_far_r <= '0;
+      emit_wr_r  <= '0;
+      emit_rd_r  <= '0;
+    end else begin
+      for (int i = 0; i < JOB_DEPTH; i++) begin
+        if (seq_far(job_tag_r[i], i_live[0])) job_far_r[i] <= 1'b1;
+      end
+      for (int i = 0; i < EMIT_DEPTH; i++) begin
+        if (seq_far(emit_tag_r[i], i_live[0])) emit_far_r[i] <= 1'b1;
+      end
+      if (job_push) begin
+        job_far_r[job_wr_r] <= trig_far_push;
+        job_wr_r            <= job_wr_r + JOB_PTR_W'(1);
+      end
+      if (job_pop) job_rd_r <= job_rd_r + JOB_PTR_W'(1);
+      if (emit_push) begin
+        emit_far_r[emit_wr_r] <= job_far;
+        emit_wr_r             <= emit_wr_r + EMIT_PTR_W'(1);
+      end
+      if (emit_pop) emit_rd_r <= emit_rd_r + EMIT_PTR_W'(1);
+    end
+  end
+
   // A window crossing can be evicted after its lookup while the output is
   // stalled. It is checked again before its header leaves, and from there on
   // its trigger is cut short as at the lookup. Flags of a header dropped this
@@ -474,6 +573,7 @@ module dmp_event_builder
     for (int s = 0; s < NUM_SECTORS; s++) begin
       if (!seq_ge(emit_head.xing.seq, i_live[s])) emit_gone = 1'b1;
     end
+    if (emit_far) emit_gone = 1'b1;
   end
 
   assign emit_abort   = emit_head.window && !emit_head.discard && (emit_abort_r || emit_gone);
@@ -708,6 +808,13 @@ module dmp_event_builder
     a_count_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_desc_valid[s] |-> (i_desc[s].count <= COUNT_W'(12)));
+
+    // gone stream crossings are passed, so the walk stays within reach of
+    // seq_ge however long the output stalls
+    a_walk_near :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) seq_ge(
+        walk_r.seq + seq_t'(WALK_SLACK), i_live[s]
+    ));
   end
 
   a_xtab_in_order :

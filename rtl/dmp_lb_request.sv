@@ -221,6 +221,25 @@ module dmp_lb_request
 
   assign next_stored[NEXT_SKIP] = rq_out.stream;
 
+  // A request can wait in the FIFO for any number of crossings. Each entry
+  // keeps a sticky far bit, because the age check of a new head is a sequence
+  // compare. The head takes the bit of the tail that moves up.
+  logic head_far_r;
+  logic tail_far_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_far_r <= 1'b0;
+      tail_far_r <= 1'b0;
+    end else begin
+      tail_far_r <= !request_push && (tail_far_r || seq_far(
+          far_tag(rq_tail_r.req.xing.seq), live_r.seq
+      ));
+      if (rq_pop || rq_empty) head_far_r <= rq_full && tail_far_r;
+      else if (seq_far(far_tag(rq_head.xing.seq), live_r.seq)) head_far_r <= 1'b1;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Lookup issue
   // ---------------------------------------------------------------------------
@@ -308,7 +327,7 @@ module dmp_lb_request
   // live_r ages it only when it is for live_r itself, which is an equality,
   // so no compare follows the issue select.
   assign head_old_direct = !seq_ge(rq_head.xing.seq, live_r.seq);
-  assign head_old = head_fresh_r ? head_old_direct : head_old_r;
+  assign head_old = head_far_r || (head_fresh_r ? head_old_direct : head_old_r);
   assign head_old_nxt    = (live_choice == choice_t'(NEXT_STEP)) ?
                            (head_old || (rq_head.xing.seq == live_r.seq)) : head_old;
 
@@ -568,10 +587,45 @@ module dmp_lb_request
       free_limit_r, live_r.seq
   ))));
 
+  // Crossing numbers that do not wrap, for checks that hold however long a
+  // request waits. A request is placed against the live crossing as it is
+  // pushed, which a_request_near keeps within reach of seq_ge.
+  longint live_abs_r;
+  longint head_abs_r;
+  longint tail_abs_r;
+  longint tail_abs_nxt;
+  seq_t   push_lead;
+
+  assign push_lead    = i_rq.xing.seq - live_r.seq;
+  assign tail_abs_nxt = request_push ? live_abs_r + longint'($signed(push_lead)) : tail_abs_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_abs_r <= 0;
+    end else begin
+      live_abs_r <= live_abs_r + longint'(seq_t'(live_nxt.seq - live_r.seq));
+      tail_abs_r <= tail_abs_nxt;
+      if (rq_pop || rq_empty) head_abs_r <= tail_abs_nxt;
+    end
+  end
+
+  a_request_near :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) request_push |-> seq_ge(
+      i_rq.xing.seq + seq_t'(3 << FAR_SHIFT), live_r.seq
+  ));
+
+  a_live_near :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) seq_ge(
+      live_r.seq + seq_t'(INDEX_DEPTH), i_wm
+  ));
+
   a_head_old :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !rq_empty |-> (head_old == !seq_ge(
-      rq_head.xing.seq, live_r.seq
-  )));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !rq_empty |-> (head_old == (head_abs_r < live_abs_r)));
+
+  a_far_old :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !rq_empty |-> (!head_far_r || (head_abs_r + longint'(INDEX_DEPTH) < live_abs_r)));
 
   // request FIFO, with its stream bits against a direct lookup
   a_request_pop :

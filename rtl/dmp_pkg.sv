@@ -120,6 +120,27 @@ package dmp_pkg;
     return ~diff[SEQ_W-1];
   endfunction
 
+  // seq_ge holds only for crossings less than 32,768 apart, and an output
+  // stall can hold a crossing for longer. A held crossing therefore keeps a
+  // sticky far bit, set while the top sequence bits of the live crossing are
+  // 2 to 7 ahead of its own. It is then between 4,097 and 32,767 crossings
+  // behind, far past the index depth, so it is evicted in every sector. The
+  // lag grows by one a crossing, so the bit is set before seq_ge fails.
+  localparam int FAR_SHIFT = 12;
+  localparam int FAR_W = SEQ_W - FAR_SHIFT;
+
+  typedef logic [FAR_W-1:0] far_tag_t;
+
+  function automatic far_tag_t far_tag(seq_t seq);
+    return far_tag_t'(seq >> FAR_SHIFT);
+  endfunction
+
+  function automatic logic seq_far(far_tag_t tag, seq_t live);
+    far_tag_t lag;
+    lag = far_tag(live) - tag;
+    return !lag[FAR_W-1] && (lag[FAR_W-2:1] != '0);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Line map
   // ---------------------------------------------------------------------------
