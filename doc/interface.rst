@@ -69,7 +69,9 @@ A beat transfers in a cycle with ``o_valid`` and ``i_ready`` both high. While
 ``o_valid`` is high and ``i_ready`` low, ``o_data``, ``o_ctrl`` and
 ``o_first`` hold. ``o_valid`` is low while ``i_rst_n`` is low and in the
 first cycle after reset, and high in every later cycle, because idle words
-fill every cycle with nothing else to send.
+fill every cycle with nothing else to send. ``i_ready`` may stay low for any
+number of cycles, and the rules of sections 6 to 8 hold for a stall of any
+length.
 
 ``o_valid``, ``o_pready``, ``o_pslverr`` and ``o_inj`` are gated by
 ``i_rst_n`` without a register, so they are already low in the first cycle

@@ -141,6 +141,12 @@ records of an evicted stream crossing not yet copied are dropped, added to
 ``o_overflow_inc`` and reported by an ``o_evict_drop`` pulse. A triggered
 crossing is evicted silently, and the matcher sees ``o_live`` move.
 
+The sequence compare ``seq_ge`` holds only for crossings less than 32,768
+apart, and a request can wait in the FIFO through an output stall of any
+length. The head and tail of the FIFO therefore keep the far bit of the
+event builder (section 8), set from the live crossing, and a far head is
+answered as evicted.
+
 ``o_live`` can move past a crossing whose copy is still pending. The physical
 free pointer (``dmp_lb_copy``) therefore stops at the first record that a
 queued or active copy still has to read, and waits while a lookup is in
@@ -205,16 +211,29 @@ The builder walks crossings in sequence order from crossing 0. Crossing *c*
 is taken when it is closed in every sector, and its mode is ``mode_of`` at
 *c*. In stream mode the walk requests *c* from every sector and the crossing
 table in one cycle and pushes one crossing job. In off and triggered mode the
-walk advances without requests. ``o_walk_seq`` is the next crossing to deal
-with and commits a pending mode change.
+walk advances without requests. A stream crossing already evicted in every
+sector is passed without a request, so the walk stays within a few crossings
+of the live crossings however long the output stalls. ``o_walk_seq`` is the
+next crossing to deal with and commits a pending mode change.
 
 A trigger job expands into one crossing job per window crossing (keep high,
 header always sent, type 2 with TRIG_ID and WIN_IDX), or into one type 3 job
 when it timed out. Triggers are taken only while the walk is in a triggered
 crossing, so their output follows every stream crossing before the mode
-boundary. A window crossing found evicted, at its descriptor or again before
-its header leaves, cuts the trigger short: later records of that trigger are
-popped and discarded, one type 3 header ends it and the late count steps.
+boundary. After a change out of triggered mode the walk issues no stream
+request until every trigger taken has been sent (``o_job_done``), because a
+stream request frees the triggered crossings that it skips. A window
+crossing found evicted, at its descriptor or again before its header leaves,
+cuts the trigger short: later records of that trigger are popped and
+discarded, one type 3 header ends it and the late count steps.
+
+The trigger being expanded, every queued job and every gathered job can wait
+behind a stalled output for longer than ``seq_ge`` covers. Each keeps a
+sticky far bit, set while the top four sequence bits of the live crossing of
+sector 0 lead its own by 2 to 7, that is by 4,097 to 32,767 crossings. A far
+crossing is evicted in every sector, so the bit is ORed into the eviction
+checks. A far window crossing is pushed without a request and cuts its
+trigger short like an evicted one.
 
 Descriptors of all sectors are gathered per job, the overflow bits ORed and
 the sticky DROP and TRIG_LOST flags added. The emitter sends one word per
