@@ -528,10 +528,10 @@ missing netlist, a missing summary line or a run past 1,200 s fails.
 6.3 Results
 -----------
 
-The results below are from one run of ``make gatelevel JOBS=2`` on a
-netlist of 213,008 cells, 43,594 registers and ten SRAM macros. Times are
-wall-clock seconds with two runs at once, and every scoreboard compared in
-exact mode.
+The results below are from one run of ``make gatelevel SIGNOFF_BLOCKS=eoc
+JOBS=2`` on the RTL of this release, with the netlist of ``make synth``
+(212,240 cells, 43,538 registers and ten SRAM macros). Times are wall-clock
+seconds with two runs at once, and every scoreboard compared in exact mode.
 
 .. table:: Gate-level results
 
@@ -539,33 +539,33 @@ exact mode.
    Test             Time   Records   Headers Cycles after Records by sector
                                              reset
    ================ ====== ========= ======= ============ ====================
-   gl_target_stream 507    1,000,522 124,893 1,501,851    250,484 / 250,287 /
+   gl_target_stream 392    1,000,522 124,893 1,501,851    250,484 / 250,287 /
                                                           250,162 / 249,589
-   gl_target_trig   116    48,532    6,018   249,159      12,168 / 12,168 /
+   gl_target_trig   67     48,532    6,018   249,159      12,168 / 12,168 /
                                                           11,945 / 12,251
-   gl_random_s1     25     20,001    2,509   32,942       4,930 / 5,055 /
+   gl_random_s1     12     20,001    2,509   32,942       4,930 / 5,055 /
                                                           4,983 / 5,033
-   gl_random_s2     26     20,036    2,500   32,868       4,947 / 5,011 /
+   gl_random_s2     11     20,036    2,500   32,868       4,947 / 5,011 /
                                                           5,022 / 5,056
-   gl_trig_latency  13     1,170     120     7,831        287 / 301 / 299 / 283
-   gl_trig_burst    13     1,316     192     7,666        352 / 354 / 354 / 256
-   gl_reset         11     3,417     428     8,663        861 / 817 / 863 / 876
+   gl_trig_latency  4      1,170     120     7,831        287 / 301 / 299 / 283
+   gl_trig_burst    5      1,316     192     7,666        352 / 354 / 354 / 256
+   gl_reset         5      3,417     428     8,663        861 / 817 / 863 / 876
    ================ ====== ========= ======= ============ ====================
 
-Every test passed. No control output was unknown after reset. ``o_valid``,
-``o_pready``, ``o_pslverr`` and ``o_inj`` were 0 in every reset cycle (17 a
-run, 53 in gl_reset, whose three resets include two under traffic).
-``o_ctrl`` was unknown in the first reset cycle only, and no output word or
-APB read carried an unknown bit. The target lines matched the RTL run of
-section 3. Synthesis of the large build took about 85 s before the tests,
-and the whole target 10 minutes.
+Six tests passed. gl_target_stream is marked ``xfail=bcid_error_rate`` in
+its list and ended as XFAIL. Its scoreboard found no error and its other
+target lines passed (0 words lost, 99.510% within one bin), so its only
+failure was the BCID error rate of 1.86e-3 against 1e-4. The target lines
+matched the RTL run of section 3. No control output was unknown after reset.
+``o_valid``, ``o_pready``, ``o_pslverr`` and ``o_inj`` were 0 in every reset
+cycle (17 a run, 53 in gl_reset, whose three resets include two under
+traffic). ``o_ctrl`` was unknown in the first reset cycle only, and no output
+word or APB read carried an unknown bit. The target took 393 s.
 
-The whole list was run again by ``make gatelevel JOBS=2`` on the netlists of
-this release, after the register files took the shared APB access module
-(the large build at 211,625 cells). Every test of the EOC and the cluster
-finder passed with the records and headers given here and in section 7.6,
-and the concentrator's test with those of section 8.7. The run took 600 s,
-synthesis included, on a machine shared with other jobs.
+The gate-level tests of the cluster finder and the concentrator (sections
+7.6 and 8.7) were run by ``make gatelevel JOBS=2`` on the RTL with the shared
+APB access module of the register files, and neither block has changed
+since.
 
 Two faults planted in copies of an earlier netlist of the large build were
 run once each. An output inverter of ``o_data`` replaced by a buffer failed
