@@ -67,6 +67,7 @@ class dmp_sink;
   function void stall(longint from_cycle, longint cycles);
     stall_from  = from_cycle;
     stall_until = from_cycle + cycles;
+    sb.add_stall(from_cycle, cycles);
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -124,6 +124,7 @@ package dmp_model_pkg;
     longint      arrival;
     longint      first_xing;
     int          window;
+    longint      leave_xing;
   } dmp_trig_group_t;
 
   // hold of a trigger on the ring, in raw cycles of its epoch
@@ -135,9 +136,11 @@ package dmp_model_pkg;
 
   // outcome of a trigger as seen at the output
   typedef enum int {
-    TRIG_READ     = 0,
-    TRIG_TIMEOUT  = 1,
-    TRIG_PARTIAL  = 2
+    TRIG_READ      = 0,
+    TRIG_TIMEOUT   = 1,
+    TRIG_PARTIAL   = 2,
+    TRIG_DISCARDED = 3,
+    TRIG_FULL      = 4
   } dmp_trig_outcome_e;
 
   typedef struct {
@@ -845,6 +848,7 @@ package dmp_model_pkg;
       int     by_xing[longint][$];
       int     next_trigger;
       longint serve_bound[$];
+      longint leave_after[$];
 
       // records of each sector by crossing, then reference time
       foreach (e.records[i]) ordered[e.records[i].sector].push_back(i);
@@ -867,6 +871,16 @@ package dmp_model_pkg;
           foreach (keys[i]) ordered[s][i] = by_key[keys[i]];
         end
         for (int i = 0; i < ordered[s].size(); i++) by_xing[e.records[ordered[s][i]].xing].push_back(ordered[s][i]);
+      end
+
+      // first crossing out of triggered mode after each crossing
+      begin
+        longint leave;
+        leave = -1;
+        for (int k = e.xing_mode.size() - 1; k >= 0; k--) begin
+          leave_after.push_front(leave);
+          if (e.xing_mode[k] != MODE_TRIGGERED) leave = k;
+        end
       end
 
       // A stream crossing goes out after it closes, and a trigger is served
@@ -933,6 +947,7 @@ package dmp_model_pkg;
           group.arrival     = raw;
           group.first_xing  = first;
           group.window      = window;
+          group.leave_xing  = leave_after[k];
           if (freed) begin
             push_header(e, HDR_TIMEOUT, k, e.xing_bcid[k], triggers[next_trigger-1].id, 0);
             for (int s = 0; s < num_sectors; s++) void'(e.count_event(s, CNT_LATE, raw, COUNT_TOL, 1));
@@ -1169,6 +1184,10 @@ package dmp_model_pkg;
     longint         trig_lost_flags;
     int             alt_outcome[int];
     longint         group_seen[int];
+    longint         group_start[int];
+    longint         full_lost[$];
+    longint         stall_from[$];
+    longint         stall_until[$];
     longint         held_drops[MAX_SECTORS];
     int             require_timeout_ids[$];
     string          reports[$];
@@ -1205,6 +1224,27 @@ package dmp_model_pkg;
 
     function void dut_counter(int sector, int field, int unsigned value);
       dut_count[sector * 8 + field] = value;
+    endfunction
+
+    // i_ready held low by the test, in cycle order
+    function void add_stall(longint from_cycle, longint cycles);
+      stall_from.push_back(from_cycle);
+      stall_until.push_back(from_cycle + cycles);
+    endfunction
+
+    // Cycle by which the output has flowed for `cycles` cycles since `at`,
+    // leaving out the stalls. Words formed before an event leave after it
+    // for that long.
+    function longint flow_after(longint at, longint cycles);
+      longint t;
+      t = at;
+      foreach (stall_from[k]) begin
+        if (stall_until[k] <= t) continue;
+        if (stall_from[k] >= t + cycles) break;
+        if (stall_from[k] > t) cycles -= stall_from[k] - t;
+        t = stall_until[k];
+      end
+      return t + cycles;
     endfunction
 
     // -------------------------------------------------------------------------
@@ -1247,12 +1287,16 @@ package dmp_model_pkg;
     // Lost triggers against TRIG_LOST
     // -------------------------------------------------------------------------
     // Each lost trigger is flagged on a header leaving after it and no later
-    // than the first header that leaves TRIG_TOL cycles after it. A flag
-    // covers every loss since the flag before.
+    // than the first header that leaves TRIG_TOL cycles after it, not
+    // counting stalled cycles. A flag covers every loss since the flag before.
     local function void check_trig_lost(dmp_model_epoch e, ref dmp_dut_word_t seen[$]);
       longint hdr_cycle[$];
       bit     hdr_flag[$];
       int     next_loss;
+      longint lost[$];
+      lost = e.lost_triggers;
+      foreach (full_lost[k]) lost.push_back(full_lost[k]);
+      lost.sort();
       foreach (seen[j]) begin
         if (!seen[j].ctrl) continue;
         hdr_cycle.push_back(seen[j].cycle);
@@ -1263,25 +1307,25 @@ package dmp_model_pkg;
         int covered;
         if (!hdr_flag[h]) continue;
         covered = 0;
-        while (next_loss < e.lost_triggers.size() && e.lost_triggers[next_loss] <= hdr_cycle[h]) begin
+        while (next_loss < lost.size() && lost[next_loss] <= hdr_cycle[h]) begin
           longint due;
           due = FOREVER;
           foreach (hdr_cycle[k]) begin
-            if (hdr_cycle[k] >= e.lost_triggers[next_loss] + TRIG_TOL) begin
+            if (hdr_cycle[k] >= flow_after(lost[next_loss], TRIG_TOL)) begin
               due = hdr_cycle[k];
               break;
             end
           end
           if (hdr_cycle[h] > due)
             fail($sformatf("cycle %0d: TRIG_LOST for the trigger lost in cycle %0d comes after the header of cycle %0d",
-                           hdr_cycle[h], e.lost_triggers[next_loss], due));
+                           hdr_cycle[h], lost[next_loss], due));
           next_loss++;
           covered++;
         end
         if (covered == 0) fail($sformatf("cycle %0d: TRIG_LOST set with no trigger lost since the flag before", hdr_cycle[h]));
       end
-      for (; next_loss < e.lost_triggers.size(); next_loss++)
-        fail($sformatf("trigger lost in cycle %0d is never flagged with TRIG_LOST", e.lost_triggers[next_loss]));
+      for (; next_loss < lost.size(); next_loss++)
+        fail($sformatf("trigger lost in cycle %0d is never flagged with TRIG_LOST", lost[next_loss]));
     endfunction
 
     // -------------------------------------------------------------------------
@@ -1322,16 +1366,86 @@ package dmp_model_pkg;
     // -------------------------------------------------------------------------
     // Exact order, with resynchronisation after a mismatch
     // -------------------------------------------------------------------------
+    // The first word of a trigger that arrived before a change out of
+    // triggered mode. It may still have been queued when the output side
+    // finished crossing c0 - 1.
+    local function bit queued_at_change(dmp_model_epoch e, int i);
+      int t;
+      t = e.words[i].trig;
+      return t >= 0 && i == e.trig_groups[t].first_word && e.trig_groups[t].leave_xing >= 0;
+    endfunction
+
+    local function void discard_trigger(dmp_model_epoch e, int t, ref longint discarding);
+      alt_outcome[(e.index << 20) + t] = TRIG_DISCARDED;
+      late_adjust++;
+      discarding = e.trig_groups[t].leave_xing;
+    endfunction
+
+    // The queue holds triggers until they are served, which the output can
+    // delay without a bound the datasheet gives. A trigger may therefore find
+    // the queue full when 16 earlier triggers had sent no word by its arrival.
+    local function bit may_find_full(dmp_model_epoch e, int t);
+      longint arrival;
+      int     waiting;
+      arrival = e.release_cycle + e.trig_groups[t].arrival;
+      waiting = 0;
+      for (int g = 0; g < t; g++) begin
+        int key;
+        key = (e.index << 20) + g;
+        if (alt_outcome.exists(key) && alt_outcome[key] == TRIG_FULL) continue;
+        if (!group_start.exists(key) || group_start[key] > arrival) waiting++;
+      end
+      return waiting >= TRIG_QUEUE_DEPTH;
+    endfunction
+
+    // A trigger that sent no word: discarded at a mode change or lost on a
+    // full queue, where either is possible.
+    local function bit unsent_trigger(dmp_model_epoch e, int i, ref longint discarding);
+      int t;
+      t = e.words[i].trig;
+      if (queued_at_change(e, i)) begin
+        discard_trigger(e, t, discarding);
+        return 1;
+      end
+      if (t >= 0 && i == e.trig_groups[t].first_word && may_find_full(e, t)) begin
+        alt_outcome[(e.index << 20) + t] = TRIG_FULL;
+        late_adjust++;
+        full_lost.push_back(e.release_cycle + e.trig_groups[t].arrival);
+        return 1;
+      end
+      return 0;
+    endfunction
+
     local function void compare_exact(dmp_model_epoch e, ref dmp_dut_word_t seen[$]);
       int     i;
       int     j;
       longint lost;
+      longint discarding;
       i           = 0;
       j           = 0;
       lost        = 0;
       late_adjust = 0;
+      discarding  = -1;
+      full_lost.delete();
       while (i < e.words.size() && j < seen.size()) begin
         int skip;
+
+        // Triggers are served in arrival order, so those discarded at a
+        // mode change are the last ones before it.
+        if (e.words[i].trig >= 0 && i == e.trig_groups[e.words[i].trig].first_word) begin
+          dmp_trig_group_t g;
+          bit              sent;
+          g    = e.trig_groups[e.words[i].trig];
+          sent = same(e.words[i], e.words[i].care, seen[j]) || is_timeout_of(g, seen[j]);
+          if (sent) group_start[(e.index << 20) + e.words[i].trig] = seen[j].cycle;
+          if (sent && g.leave_xing >= 0 && discarding == g.leave_xing)
+            fail($sformatf("cycle %0d: trigger %0d sent after an earlier trigger was discarded at the change in crossing %0d",
+                           seen[j].cycle, g.id, g.leave_xing));
+          if (!sent && unsent_trigger(e, i, discarding)) begin
+            i = g.end_word;
+            continue;
+          end
+        end
 
         // eviction of a waiting trigger's window, or of a readout under way
         if (e.words[i].trig >= 0 && is_timeout_of(e.trig_groups[e.words[i].trig], seen[j])) begin
@@ -1395,6 +1509,9 @@ package dmp_model_pkg;
         i++;
         j++;
       end
+
+      while (i < e.words.size() && e.words[i].trig >= 0 && unsent_trigger(e, i, discarding))
+        i = e.trig_groups[e.words[i].trig].end_word;
 
       // A reset cuts the output of an earlier epoch short, so only its prefix is checked.
       if (e.final_epoch) begin
@@ -1465,6 +1582,7 @@ package dmp_model_pkg;
       int        skipped;
 
       skipped            = 0;
+      full_lost.delete();
       header_care        = ~((32'd1 << BIT_DROP) | (32'd1 << BIT_OVERFLOW) | (32'd1 << BIT_TRIG_LOST));
       late_adjust        = 0;
       evicted_xings.delete();
@@ -1723,6 +1841,7 @@ package dmp_model_pkg;
       missed.delete();
       alt_outcome.delete();
       group_seen.delete();
+      group_start.delete();
       reports.delete();
       timing.delete();
 
@@ -1772,6 +1891,14 @@ package dmp_model_pkg;
                model.num_records(), model.epochs.size(), counters_checked);
       $display("SCOREBOARD: %0d triggers served, %0d lost, %0d timeout headers, %0d TRIG_LOST flags",
                last.trig_groups.size(), last.lost_triggers.size(), timeout_headers, trig_lost_flags);
+      begin
+        int discarded;
+        discarded = 0;
+        foreach (last.trig_groups[g]) if (outcome(last, g) == TRIG_DISCARDED) discarded++;
+        if (discarded > 0) $display("SCOREBOARD: %0d triggers discarded at a mode change", discarded);
+        if (full_lost.size() > 0) $display("SCOREBOARD: %0d triggers lost on a queue full of unserved triggers",
+                                           full_lost.size());
+      end
       if (last.num_triggered_xings > 0) begin
         for (int s = 0; s < model.num_sectors; s++)
           $display("SCOREBOARD: sector %0d, triggered ring drops %0d to %0d predicted, %0d with held windows, %0d counted", s,
