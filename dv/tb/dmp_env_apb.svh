@@ -26,6 +26,7 @@ class dmp_apb;
 
   dmp_env_cfg     cfg;
   dmp_rng         rng;
+  int             access_limit = ACCESS_LIMIT;
   dmp_apb_request queue[$];
   dmp_apb_request current;
   apb_state_e     state = APB_IDLE;
@@ -92,9 +93,9 @@ class dmp_apb;
   function bit sample(virtual dmp_eoc_if vif, longint cycle, bit rst_n);
     if (state != APB_ACCESS) return 1'b0;
     access_cycles++;
-    if (access_cycles == ACCESS_LIMIT) begin
+    if (access_cycles == access_limit) begin
       errors++;
-      $display("ERROR apb: no o_pready %0d cycles after the access to %05h", ACCESS_LIMIT, current.addr);
+      $display("ERROR apb: no o_pready %0d cycles after the access to %05h", access_limit, current.addr);
     end
     if (!rst_n || vif.pready !== 1'b1) begin
       if (rst_n) waits_seen++;

@@ -53,7 +53,8 @@ class dmp_cal_tests;
     return owns(name);
   endfunction
 
-  task run(dmp_env env, string name);
+  // monitor, predictor and offsets
+  task attach(dmp_env env);
     this.env   = env;
     this.cfg   = env.cfg;
     mon        = new(env);
@@ -61,6 +62,10 @@ class dmp_cal_tests;
     hist_words = cfg.small_build ? 391 : 1564;
     foreach (ofs[s, l]) ofs[s][l] = OFFSET_CENTRE;
     mon.start();
+  endtask
+
+  task run(dmp_env env, string name);
+    attach(env);
     case (name)
       "cal_daily":     test_daily();
       "cal_skew":      test_skew();
