@@ -80,7 +80,9 @@ joined into one 32-bit word first, and a word split by a reset is discarded.
 
 Every access has a one-cycle setup phase and an access phase that lasts until
 ``o_pready``. An access that completes without a wait state, or that has no
-``o_pready`` after 2,000 cycles, is an error. Every completed write without
+``o_pready`` after 2,000 cycles, is an error. A CAL_HIST read during a
+calibration has no bound while CAL_STAT.BUSY is high, so ``cal_hist_wait``
+raises the limit to 20,000 cycles for its read. Every completed write without
 ``o_pslverr`` is reported to the reference model with the cycle of
 ``o_pready``, and a BC_RST write is also reported as a BC reset. MODE is
 written only after MODE.PENDING has cleared.
@@ -110,14 +112,24 @@ interface datasheet.
                                   crossing, in order
    ============================== ==============================================
 
-Output timing is not modelled, so three outcomes are judged against the
+Output timing is not modelled, so some outcomes are judged against the
 cycles of the words seen. A type 3 header in place of an expected readout,
 or after part of it, is accepted only from 64 cycles before the first window
 crossing is evicted (the start of crossing *first* + INDEX_DEPTH - 7), and
 then steps the expected late-trigger count. TRIG_LOST must appear on a
 header that leaves after the lost trigger and no later than the first
-header leaving 64 cycles after it, and every TRIG_LOST must cover a lost
-trigger. The overflow count of a triggered run is bounded by ring
+header leaving 64 cycles after it, not counting the cycles of a stall set by
+the test, and every TRIG_LOST must cover a lost trigger.
+
+In an exact run two more outcomes are accepted for a trigger that sends no
+word. A trigger of a crossing before a change out of triggered mode may
+still be queued when the output side finishes crossing *c0* - 1, and is then
+discarded. Triggers are served in arrival order, so once one trigger is
+discarded, every later trigger before the same change must be discarded
+too. The datasheet does not bound how long a trigger waits to be served
+behind a stalled output, so a trigger that arrives while 16 earlier
+triggers have sent no word may find the queue full, and is then lost and
+needs TRIG_LOST. Each of these steps the expected late-trigger count. The overflow count of a triggered run is bounded by ring
 simulations in which a crossing is freed at the close of crossing
 *c* + LATENCY + WINDOW - 1. The low bound frees it before the first record
 of the next crossing. The high bound frees it seven records later, the free
@@ -259,6 +271,31 @@ sector, and dense traffic means words every 5 ns on every sector.
                       512 or 128 with WINDOW 4 and a trigger whose window is
                       freed, which must end with a timeout header, then a
                       trigger under the new values
+   trig_mode_backlog  LATENCY 2, WINDOW 3, rated traffic, no skew, ``i_ready``
+                      low for 40 crossings from crossing 13, twelve triggers
+                      7 cycles apart from its third cycle (windows in
+                      crossings 11 to 19), and MODE stream written in crossing
+                      25, so *c0* = 26 and every window lies before it. No
+                      timeout header may appear, each trigger must be read out
+                      whole or discarded as in section 1.4, and the stream
+                      crossings from 26 on must follow exactly
+   trig_off_backlog   the same with MODE off written in crossing 25
+   trig_stall_wrap    small build, LATENCY 10, WINDOW 3, rated traffic, no
+                      skew, ``i_ready`` low for 33,000 crossings from crossing
+                      30, twenty triggers 3 to 9 cycles apart from its third
+                      cycle, words stopped 8 crossings into the stall and
+                      resumed after it, then four triggers. Every window is
+                      evicted before a header can leave, so each trigger of
+                      the stall must send one type 3 header and no records,
+                      or from the 17th on be lost on a full queue as in
+                      section 1.4; the later triggers are read out exactly
+   stall_wrap         small build, stream mode, rated traffic, no skew,
+                      ``i_ready`` low for 33,000 crossings from crossing 30,
+                      words in the first 40 crossings of the stall and after
+                      it; lossy, the evicted crossings must be counted and
+                      flagged, a header with DROP must be seen, and the output
+                      must end with every crossing of the resumed words as
+                      predicted
    ================== ============================================================
 
 The regression runs every test with seed 1 and ``random`` with seeds 1, 2 and
@@ -266,7 +303,8 @@ The regression runs every test with seed 1 and ``random`` with seeds 1, 2 and
 simulator of record. ``trig_long_gap`` runs 792,000 cycles. It takes
 about 20 s (small) and 70 s (large) in the simulator of record, and 41 s
 (small) and 180 s of CPU time (large) in Verilator, so the large build runs
-in the simulator of record only.
+in the simulator of record only. ``trig_stall_wrap`` and ``stall_wrap`` run
+in the small build only, and ``cal_hist_wait`` in the large build only.
 
 3. Targets
 ==========
@@ -362,10 +400,12 @@ line, then runs the offset pass. It predicts CAL_HIST, CAL_STAT, CAL_RANGE,
 CAL_EMPTY and CAL_OFS, and hands the loaded offsets to the reference model,
 which then predicts the stream. In these tests the offsets come from the
 calibration, not from the modelled skews. The predictor does not model the
-two places per sector for booked words awaiting their updates, so no test
-books more than two words per sector and pulse.
+two places per sector for booked words awaiting their updates, so only
+``cal_hist_wait`` books more than two words per sector and pulse, and it
+bounds its counts with SKIPS instead.
 
-The tests are listed below. Each runs in both builds.
+The tests are listed below. Each runs in both builds except
+``cal_hist_wait``, which runs in the large build.
 
 .. table:: Injection, calibration and register tests
 
@@ -416,6 +456,18 @@ The tests are listed below. Each runs in both builds.
                  lost-word counts
    integrity     after calibration, 10^5 rated words (``+words``) with 3 ns
                  skews and 60 ps jitter, which runs in about a minute
+   cal_hist_wait INJ_CFG with WIDTH 6 and PERIOD 256, CAL_CTRL START with
+                 PULSES 8, three calibration words per sector 10, 22 and 34
+                 cycles after each pulse, no skew and no jitter, and a read
+                 of CAL_HIST[0][5][31] from 100 cycles after the first pulse.
+                 The read must be answered, between the final count less the
+                 words sampled in the 450 cycles before its answer and the
+                 count of the words sampled before it. Bin 31 must read alike
+                 on every data line of a sector, the words missing from the
+                 final counts of all sectors must equal SKIPS beyond the
+                 prediction, and each read after the calibration must be
+                 answered by its eighth access cycle. CAL_STAT without SKIPS,
+                 CAL_RANGE, CAL_EMPTY and CAL_OFS as predicted
    ============= ===============================================================
 
 In a stream run a record belongs to a word of its sector whose jitter-free

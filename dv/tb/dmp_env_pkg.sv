@@ -20,6 +20,7 @@ package dmp_env_pkg;
   `include "dmp_env_inj.svh"
   `include "dmp_env_tests_cal.svh"
   `include "dmp_env_tests_trig.svh"
+  `include "dmp_env_tests_backlog.svh"
   `include "dmp_env_tests.svh"
   // verilator lint_on WIDTHEXPAND
 endpackage

@@ -3,10 +3,11 @@
 // =============================================================================
 
 class dmp_tests;
-  dmp_env        env;
-  dmp_env_cfg    cfg;
-  dmp_trig_tests trig = new();
-  dmp_cal_tests  cal  = new();
+  dmp_env           env;
+  dmp_env_cfg       cfg;
+  dmp_trig_tests    trig    = new();
+  dmp_cal_tests     cal     = new();
+  dmp_backlog_tests backlog = new();
 
   // ---------------------------------------------------------------------------
   // Settings per test, applied before the environment is built
@@ -15,6 +16,7 @@ class dmp_tests;
     this.cfg = cfg;
     if (trig.configure(name, cfg)) return 1'b1;
     if (cal.configure(name, cfg)) return 1'b1;
+    if (backlog.configure(name, cfg)) return 1'b1;
     case (name)
       "lines", "fine_time": begin
         cfg.max_skew_ps   = 0;
@@ -41,6 +43,10 @@ class dmp_tests;
     end
     if (cal.owns(name)) begin
       cal.run(env, name);
+      return;
+    end
+    if (backlog.owns(name)) begin
+      backlog.run(env, name);
       return;
     end
     case (name)
