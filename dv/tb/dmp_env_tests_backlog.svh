@@ -21,6 +21,7 @@ class dmp_backlog_tests;
   localparam int     WRAP_TRIG_WORDS     = 8;
   localparam int     WRAP_STREAM_WORDS   = 40;
   localparam int     WRAP_LATER_TRIGGERS = 4;
+  localparam int     WRAP_HELD_WORDS     = 5;
 
   // histogram read during a calibration
   localparam int     HIST_PULSES         = 8;
@@ -112,6 +113,22 @@ class dmp_backlog_tests;
       if (env.sb.dut_words[i].word[31:30] == HDR_TRIGGER) readout++;
       if (env.sb.dut_words[i].word[31:30] == HDR_TIMEOUT) timeout++;
     end
+  endfunction
+
+  // type 2 headers of a trigger after the words that the output held when
+  // i_ready fell, which are the first words seen from then on
+  function int readout_after_held(bit [7:0] id, longint stall_at);
+    int n;
+    int held;
+    n    = 0;
+    held = 0;
+    foreach (env.sb.dut_words[i]) begin
+      if (env.sb.dut_words[i].cycle < stall_at) continue;
+      held++;
+      if (held <= WRAP_HELD_WORDS || !env.sb.dut_words[i].ctrl) continue;
+      if (env.sb.dut_words[i].word[17:10] == id && env.sb.dut_words[i].word[31:30] == HDR_TRIGGER) n++;
+    end
+    return n;
   endfunction
 
   function int drop_headers();
@@ -219,9 +236,13 @@ class dmp_backlog_tests;
   // LATENCY 10, WINDOW 3, rated traffic. i_ready goes low after 30 crossings
   // for 33,000 crossings, twenty triggers 3 to 9 cycles apart follow two
   // cycles later, and the words stop 8 crossings into the stall. Every window
-  // is evicted before any of its headers can leave, so each of these
-  // triggers must end with exactly one timeout header and no records. Words
-  // resume with the output, and four later triggers must be read out.
+  // is evicted during the stall. A header leaves into the output queue, so
+  // only the word held at o_data and the four queued behind it can have left
+  // before the evictions. The first trigger may send the window crossings
+  // whose headers are among them, with all their records, and must end with
+  // one timeout header unless all three were. Every later trigger must end
+  // with exactly one timeout header and no records. Words resume with the
+  // output, and four later triggers must be read out.
   task test_trig_stall_wrap();
     bit [7:0] ids[$];
     int       lost;
@@ -237,7 +258,7 @@ class dmp_backlog_tests;
     at = stall_at + 2;
     for (int k = 0; k < WRAP_TRIGGERS; k++) begin
       ids.push_back(trig.trigger_at(at));
-      env.sb.require_timeout(ids[$]);
+      if (k > 0) env.sb.require_timeout(ids[$]);
       at += env.rng.range(3, 9);
     end
     env.wait_until(stall_at + WRAP_TRIG_WORDS * CYCLES_PER_BC);
@@ -257,7 +278,11 @@ class dmp_backlog_tests;
       int readout;
       int timeout;
       headers_of(ids[k], readout, timeout);
-      if (readout == 0 && timeout == 0 && k >= TRIG_QUEUE_DEPTH && env.sb.trig_lost_flags > 0) lost++;
+      if (k == 0) begin
+        if (readout_after_held(ids[k], stall_at) != 0 || timeout != int'(readout < WRAP_WINDOW))
+          env.fail($sformatf("first trigger of the stall: %0d type 2 headers, %0d of them after the %0d words held, and %0d type 3 headers",
+                             readout, readout_after_held(ids[k], stall_at), WRAP_HELD_WORDS, timeout));
+      end else if (readout == 0 && timeout == 0 && k >= TRIG_QUEUE_DEPTH && env.sb.trig_lost_flags > 0) lost++;
       else if (readout != 0 || timeout != 1)
         env.fail($sformatf("trigger %0d of the stall: %0d type 2 and %0d type 3 headers, expected none and one",
                            ids[k], readout, timeout));
