@@ -66,7 +66,7 @@ The findings of the first review and their covering tests are listed below.
      - high
      - The timing target compared against the sampled arrival and was met by definition.
      - Records are checked exactly against the jittered edges, and both timing figures use the jitter-free truth on the continuous timeline. A record under another crossing than its truth bin is a BCID error, whatever its fine time, and a word without a record counts against both figures.
-     - target_stream_large, _s2 and _s3 (10^6 words each, both figures reported). They fail on the BCID error rate, which is in the known-issues list of the README.
+     - target_stream_large, _s2 and _s3 (10^6 words each, both figures reported). They miss the BCID error rate and are marked in the test list as known to miss it alone, as the known-issues list of the README states.
    * - R9
      - high
      - An analog scan with 150 groups per sector per pulse filled the rings from pulse 54.
@@ -385,3 +385,40 @@ TV2), are listed below.
      - A header exactly 2,048 crossings from the block's count was neither late nor out of span when both differences were read as signed numbers, so it opened a crossing that shares the slot of the current one.
      - Both differences are taken modulo 4,096, and a header 17 to 2,048 crossings ahead is out of span.
      - tt_plane_words, tt_late_records (headers 16, 17 and 2,048 crossings ahead and 2,047 behind)
+
+9. Findings of the EOC Port Tests
+=================================
+
+Tests written from the interface datasheet against the EOC's ports found the
+faults below after release. Each was fixed in the RTL or in an assertion, and
+the changed units were laid out and proved equal again.
+
+.. list-table:: EOC port test findings
+   :header-rows: 1
+   :widths: 5 8 30 30 27
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covering test
+   * - EP1
+     - high
+     - LATENCY 2, WINDOW 3, ``i_ready`` low for 40 crossings from crossing 13, twelve triggers behind it and MODE stream written in crossing 25. The stream request for *c0* left as soon as the trigger being expanded had issued its requests, and it freed the triggered crossings that earlier triggers still waited to send, so triggers 1 and 2 ended with timeout headers and lost their records.
+     - The event builder counts the triggers taken and not yet sent, and the walk issues no stream request until the count is zero.
+     - top_trig_mode_backlog_large and _small, top_trig_off_backlog_large and _small (the same backlog meeting a change to off mode)
+   * - EP2
+     - high
+     - ``i_ready`` low for 33,000 crossings. The 16-bit crossing compares of the output side are modular and hold only under 32,768 crossings, so evicted window crossings were read out under type 2 headers with wrong BCIDs in triggered mode, a request assertion failed, and in stream mode nothing but idle words followed the stall.
+     - The walk passes stream crossings already evicted in every sector, so it stays near the live crossings. Every other crossing that the output side holds for an unbounded time (the trigger being expanded, the job and gathered-job queues, the request FIFO) keeps a sticky far bit, set from the top four sequence bits once it lags by more than 4,096 crossings, and ORed into the eviction checks.
+     - top_trig_stall_wrap_small and top_stall_wrap_small (33,000-crossing stalls in triggered and stream mode)
+   * - EP3
+     - medium
+     - A CAL_HIST read during a calibration whose booked words keep the histogram RAM busy waited 2,130 access cycles, which the datasheet allows, and an assertion that bounded every histogram read to 1,000 cycles stopped the simulation.
+     - The histogram unit checks only the answer after its read gets the RAM port, and the datasheet's bound of eight access cycles with CAL_STAT.BUSY low stays checked at the top level.
+     - top_cal_hist_wait_large
+   * - EP4
+     - medium
+     - The timing target counted a BCID error only for a record more than one bin off its truth, so records within one bin of a truth on the other side of a crossing boundary were left out, and the figure was reported as met at about 5e-5.
+     - A BCID error is a word whose record lies under another crossing than its truth bin's, or a word without a record. A stamp taken from the word's own edges cannot reach the target under 60 ps rms jitter (the README's known issues give the bound), so the miss is listed.
+     - target_stream_large, _s2 and _s3, gl_target_stream
