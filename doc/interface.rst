@@ -352,10 +352,10 @@ crossing of a trigger whose readout has begun is evicted before its own
 header leaves, the crossings before it are sent as usual, the rest of the
 trigger's records are discarded and it ends with one type 3 header. A window
 crossing whose header has already left sends all its records, which the
-buffer keeps until they are copied. A header leaves when it enters the
-output queue, which holds four words behind the word at ``o_data``, so up to
-four words formed after ``i_ready`` falls can still leave before a stall.
-Each case steps the late-trigger count.
+buffer keeps until they are copied. For these rules a header has left once
+it enters the output queue, which holds four words behind the word at
+``o_data``, so up to four words formed after ``i_ready`` falls count as left
+before the stall ends. Each case steps the late-trigger count.
 
 The queue holds 16 triggers that wait for their windows. A trigger leaves
 the queue when it is served, and up to eight served triggers can be in
