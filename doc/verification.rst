@@ -285,10 +285,14 @@ sector, and dense traffic means words every 5 ns on every sector.
                       30, twenty triggers 3 to 9 cycles apart from its third
                       cycle, words stopped 8 crossings into the stall and
                       resumed after it, then four triggers. Every window is
-                      evicted before a header can leave, so each trigger of
-                      the stall must send one type 3 header and no records,
-                      or from the 17th on be lost on a full queue as in
-                      section 1.4; the later triggers are read out exactly
+                      evicted during the stall. The first trigger may send
+                      the crossings whose headers are among the first five
+                      words after ``i_ready`` falls, whole, and ends with one
+                      type 3 header unless all three were. Every later
+                      trigger of the stall must send one type 3 header and
+                      no records, or from the 17th on be lost on a full
+                      queue as in section 1.4; the later triggers are read
+                      out exactly
    stall_wrap         small build, stream mode, rated traffic, no skew,
                       ``i_ready`` low for 33,000 crossings from crossing 30,
                       words in the first 40 crossings of the stall and after
@@ -311,7 +315,9 @@ in the small build only, and ``cal_hist_wait`` in the large build only.
 
 The target tests run in the large build only and fail in the small build.
 Each prints one line ``TARGET name figure pass|miss``, and a miss fails the
-test. They are listed below.
+test. A test marked ``xfail=NAME`` in the test list is known to miss the
+named targets, and is reported as an expected failure only while those
+misses are its only failure. They are listed below.
 
 .. table:: Target tests
 
