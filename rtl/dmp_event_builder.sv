@@ -849,6 +849,12 @@ module dmp_event_builder
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (int'(trig_count_r) == trig_inflight_r) && (trig_idle_r == (trig_inflight_r == 0)));
 
+  // the far bits beside the job and gathered-job queues move with them
+  a_far_bits_in_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (JOB_PTR_W'(job_wr_r - job_rd_r) == JOB_PTR_W'(job_count)) &&
+    (EMIT_PTR_W'(emit_wr_r - emit_rd_r) == EMIT_PTR_W'(emit_count)));
+
   // no stream request while a trigger taken before it is still being sent
   a_stream_after_triggers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
