@@ -248,7 +248,8 @@ def run_one(test, simulator, args, builds):
                 command.append(f"+verilator+coverage+file+{os.path.join(args.coverage, test.name + '.dat')}")
             status = run(command + test.plusargs, log_path, args.timeout)
     text = open(log_path, encoding="utf-8", errors="replace").read()
-    failure = failure or judge(status, text, args.timeout, GL_ERROR_LINE if simulator == "gatelevel" else ERROR_LINE)
+    error_line = GL_ERROR_LINE if simulator == "gatelevel" else ERROR_LINE
+    failure = failure or judge(status, text, args.timeout, error_line)
     problems = []
     if simulator == "gatelevel" and (not failure or failure[1] not in ("timeout", "crash")):
         problems = gl_judge(test, text, notes)
@@ -256,8 +257,7 @@ def run_one(test, simulator, args, builds):
             failure = ("; ".join(problems), "fail")
         elif problems:
             notes += problems
-    if failure and test.missed and (failure[1] != "fail" or problems or
-            not known_miss(text, test.missed, GL_ERROR_LINE if simulator == "gatelevel" else ERROR_LINE)):
+    if failure and test.missed and (failure[1] != "fail" or problems or not known_miss(text, test.missed, error_line)):
         failure, verdict = (f"failed beyond the known miss of {', '.join(sorted(test.missed))}: {failure[0]}",
                             failure[1]), "FAIL"
     else:
